@@ -1,0 +1,527 @@
+// Five-port PCI Express switch core: one upstream and CFG.num_dsp downstream ports.
+module tls_switch
+  import tls_pkg::*;
+#(
+    parameter tls_cfg_t CFG = CFG_DEFAULT,
+    parameter type up_req_t = tls_up_req_t,
+    parameter type up_rsp_t = tls_up_rsp_t,
+    parameter type dn_req_t = tls_dn_req_t,
+    parameter type dn_rsp_t = tls_dn_rsp_t,
+    localparam int unsigned NUM_PORTS = CFG.num_dsp + 1
+) (
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
+    input  logic                         test_en_i,
+    input  up_req_t                      up_req_i,
+    output up_rsp_t                      up_rsp_o,
+    input  dn_req_t [CFG.num_dsp-1:0]    dn_req_i,
+    output dn_rsp_t [CFG.num_dsp-1:0]    dn_rsp_o
+);
+
+  // RESETS
+  logic por_rst_n;
+  logic core_rst_n;
+  logic core_rst_req_n;
+
+  tls_reset_sync u_por_sync (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(por_rst_n)
+  );
+
+  // Upstream link down or hot reset resets everything but the sticky error bits.
+  assign core_rst_req_n = por_rst_n && up_req_i.link_up && !up_req_i.hot_reset;
+
+  tls_reset_sync u_core_sync (
+      .clk_i (clk_i),
+      .rst_ni(core_rst_req_n),
+      .rst_no(core_rst_n)
+  );
+
+  // A port shows no handshake while any of its resets is in force, including the cycles the
+  // reset synchronizer needs to follow the link.
+  logic up_open;
+
+  assign up_open = core_rst_req_n && core_rst_n;
+
+  // PORT SIGNALS, PORT 0 UPSTREAM
+  logic     [NUM_PORTS-1:0] rx_valid;
+  logic     [NUM_PORTS-1:0] rx_ready;
+  tls_beat_t [NUM_PORTS-1:0] rx_beat;
+  logic     [NUM_PORTS-1:0] tx_valid;
+  logic     [NUM_PORTS-1:0] tx_ready;
+  tls_beat_t [NUM_PORTS-1:0] tx_beat;
+  logic     [NUM_PORTS-1:0] fc_in_valid;
+  logic     [NUM_PORTS-1:0] fc_in_init;
+  tls_class_e [NUM_PORTS-1:0] fc_in_type;
+  logic     [NUM_PORTS-1:0][HCRED_W-1:0] fc_in_hdr;
+  logic     [NUM_PORTS-1:0][DCRED_W-1:0] fc_in_data;
+  logic     [NUM_PORTS-1:0] fc_out_valid;
+  logic     [NUM_PORTS-1:0] fc_out_ready;
+  tls_class_e [NUM_PORTS-1:0] fc_out_type;
+  logic     [NUM_PORTS-1:0][HCRED_W-1:0] fc_out_hdr;
+  logic     [NUM_PORTS-1:0][DCRED_W-1:0] fc_out_data;
+  logic     [NUM_PORTS-1:0] fc_init_ready;
+  logic     [NUM_PORTS-1:0] link_up;
+  tls_link_e [NUM_PORTS-1:0] link_state;
+  logic     [NUM_PORTS-1:0] pm_accept;
+  logic     [NUM_PORTS-1:0] pm_refuse;
+  tls_pm_req_e [NUM_PORTS-1:0] pm_req;
+  logic     [NUM_PORTS-1:0] pm_exit;
+  logic     [NUM_PORTS-1:0] hot_reset_out;
+  logic     [NUM_PORTS-1:0] dp_clk;
+  logic     [NUM_PORTS-1:0] dp_clk_en;
+  logic     [NUM_PORTS-1:0] port_rst;
+  logic     [NUM_PORTS-1:0] port_live;
+  logic     [NUM_PORTS-1:0] upsize_busy;
+  logic     [NUM_PORTS-1:0] ingress_busy;
+  logic     [NUM_PORTS-1:0] raw_rx_valid;
+
+  // UPSTREAM PORT EDGE
+  // A port takes no receive beat before it can advertise credits, which also keeps it closed
+  // after a port reset until its old entries have left.
+  assign rx_valid[0] = up_req_i.rx_valid && fc_init_ready[0] && up_open;
+  assign raw_rx_valid[0] = up_req_i.rx_valid;
+  assign rx_beat[0] = '{
+          sop: up_req_i.rx_sop,
+          eop: up_req_i.rx_eop,
+          dw_count: up_req_i.rx_dw_count,
+          err: up_req_i.rx_err,
+          data: up_req_i.rx_data
+      };
+  assign upsize_busy[0] = 1'b0;
+  assign tx_ready[0] = up_req_i.tx_ready;
+  assign fc_in_valid[0] = up_req_i.fc_in_valid;
+  assign fc_in_init[0] = up_req_i.fc_in_init;
+  assign fc_in_type[0] = up_req_i.fc_in_type;
+  assign fc_in_hdr[0] = up_req_i.fc_in_hdr;
+  assign fc_in_data[0] = up_req_i.fc_in_data;
+  assign fc_out_ready[0] = up_req_i.fc_out_ready;
+  assign link_up[0] = up_req_i.link_up;
+  assign link_state[0] = up_req_i.link_state;
+  assign pm_accept[0] = up_req_i.pm_accept;
+  assign pm_refuse[0] = up_req_i.pm_refuse;
+
+  always_comb begin
+    up_rsp_o = '0;
+    up_rsp_o.rx_ready = rx_ready[0] && fc_init_ready[0] && up_open;
+    up_rsp_o.tx_valid = tx_valid[0] && up_open;
+    up_rsp_o.tx_sop = tx_beat[0].sop;
+    up_rsp_o.tx_eop = tx_beat[0].eop;
+    up_rsp_o.tx_dw_count = tx_beat[0].dw_count;
+    up_rsp_o.tx_poison = tx_beat[0].err;
+    up_rsp_o.tx_data = tx_beat[0].data;
+    up_rsp_o.fc_out_valid = fc_out_valid[0] && up_open;
+    up_rsp_o.fc_out_type = fc_out_type[0];
+    up_rsp_o.fc_out_hdr = fc_out_hdr[0];
+    up_rsp_o.fc_out_data = fc_out_data[0];
+    up_rsp_o.fc_init_ready = fc_init_ready[0];
+    up_rsp_o.pm_req = pm_req[0];
+    up_rsp_o.pm_exit = pm_exit[0];
+    up_rsp_o.hot_reset_out = 1'b0;
+  end
+
+  // DOWNSTREAM PORT EDGES
+  for (genvar d = 0; d < CFG.num_dsp; d++) begin : g_dn_edge
+    localparam int unsigned P = d + 1;
+    logic dn_tx_valid;
+    logic dn_tx_sop;
+    logic dn_tx_eop;
+    logic [DN_DWC_W-1:0] dn_tx_dw_count;
+    logic dn_tx_poison;
+    logic [DN_DATA_W-1:0] dn_tx_data;
+    logic dn_rx_ready;
+    logic dn_open;
+
+    assign dn_open = up_open && port_live[P];
+
+    assign raw_rx_valid[P] = dn_req_i[d].rx_valid;
+
+    tls_xbar_upsize u_upsize (
+        .clk_i        (dp_clk[P]),
+        .rst_ni       (core_rst_n),
+        .port_rst_i   (port_rst[P]),
+        .in_valid_i   (dn_req_i[d].rx_valid && fc_init_ready[P] && dn_open),
+        .in_ready_o   (dn_rx_ready),
+        .in_sop_i     (dn_req_i[d].rx_sop),
+        .in_eop_i     (dn_req_i[d].rx_eop),
+        .in_dw_count_i(dn_req_i[d].rx_dw_count),
+        .in_err_i     (dn_req_i[d].rx_err),
+        .in_data_i    (dn_req_i[d].rx_data),
+        .out_valid_o  (rx_valid[P]),
+        .out_ready_i  (rx_ready[P]),
+        .out_beat_o   (rx_beat[P]),
+        .busy_o       (upsize_busy[P])
+    );
+
+    tls_xbar_downsize u_downsize (
+        .clk_i         (dp_clk[P]),
+        .rst_ni        (core_rst_n),
+        .port_rst_i    (port_rst[P]),
+        .in_valid_i    (tx_valid[P]),
+        .in_ready_o    (tx_ready[P]),
+        .in_beat_i     (tx_beat[P]),
+        .out_valid_o   (dn_tx_valid),
+        .out_ready_i   (dn_req_i[d].tx_ready),
+        .out_sop_o     (dn_tx_sop),
+        .out_eop_o     (dn_tx_eop),
+        .out_dw_count_o(dn_tx_dw_count),
+        .out_poison_o  (dn_tx_poison),
+        .out_data_o    (dn_tx_data)
+    );
+
+    assign fc_in_valid[P] = dn_req_i[d].fc_in_valid;
+    assign fc_in_init[P] = dn_req_i[d].fc_in_init;
+    assign fc_in_type[P] = dn_req_i[d].fc_in_type;
+    assign fc_in_hdr[P] = dn_req_i[d].fc_in_hdr;
+    assign fc_in_data[P] = dn_req_i[d].fc_in_data;
+    assign fc_out_ready[P] = dn_req_i[d].fc_out_ready;
+    assign link_up[P] = dn_req_i[d].link_up;
+    assign link_state[P] = dn_req_i[d].link_state;
+    assign pm_accept[P] = dn_req_i[d].pm_accept;
+    assign pm_refuse[P] = dn_req_i[d].pm_refuse;
+
+    always_comb begin
+      dn_rsp_o[d] = '0;
+      dn_rsp_o[d].rx_ready = dn_rx_ready && fc_init_ready[P] && dn_open;
+      dn_rsp_o[d].tx_valid = dn_tx_valid && dn_open;
+      dn_rsp_o[d].tx_sop = dn_tx_sop;
+      dn_rsp_o[d].tx_eop = dn_tx_eop;
+      dn_rsp_o[d].tx_dw_count = dn_tx_dw_count;
+      dn_rsp_o[d].tx_poison = dn_tx_poison;
+      dn_rsp_o[d].tx_data = dn_tx_data;
+      dn_rsp_o[d].fc_out_valid = fc_out_valid[P] && dn_open;
+      dn_rsp_o[d].fc_out_type = fc_out_type[P];
+      dn_rsp_o[d].fc_out_hdr = fc_out_hdr[P];
+      dn_rsp_o[d].fc_out_data = fc_out_data[P];
+      dn_rsp_o[d].fc_init_ready = fc_init_ready[P];
+      dn_rsp_o[d].pm_req = pm_req[P];
+      dn_rsp_o[d].pm_exit = pm_exit[P];
+      dn_rsp_o[d].hot_reset_out = hot_reset_out[P] || up_req_i.hot_reset;
+    end
+  end
+
+  // CLOCK GATES
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_clock_gate
+    tls_clock_gate u_gate (
+        .clk_i    (clk_i),
+        .en_i     (dp_clk_en[p]),
+        .test_en_i(test_en_i),
+        .gclk_o   (dp_clk[p])
+    );
+  end
+
+  // CONFIGURATION
+  tls_route_t [NUM_PORTS-1:0] route;
+  tls_id_t [NUM_PORTS-1:0] bridge_id;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0][3:0] arb_weight;
+  tls_pm_policy_t [NUM_PORTS-1:0] pm_policy;
+  logic [NUM_PORTS-1:0][1:0] aspm_ctl;
+  logic cfg_req_valid;
+  tls_cfg_req_t cfg_req;
+  logic cfg_rsp_valid;
+  tls_cfg_rsp_t cfg_rsp;
+  logic [NUM_PORTS-1:0] ing_err_valid;
+  tls_err_t [NUM_PORTS-1:0] ing_err;
+  logic [NUM_PORTS-1:0] buf_err_valid;
+  tls_err_t [NUM_PORTS-1:0] buf_err;
+  logic [NUM_PORTS-1:0][2:0] err_report;
+
+  tls_cfg #(
+      .CFG(CFG)
+  ) u_cfg (
+      .clk_i          (clk_i),
+      .rst_ni         (core_rst_n),
+      .por_rst_ni     (por_rst_n),
+      .cfg_req_valid_i(cfg_req_valid),
+      .cfg_req_i      (cfg_req),
+      .cfg_rsp_valid_o(cfg_rsp_valid),
+      .cfg_rsp_o      (cfg_rsp),
+      .route_o        (route),
+      .bridge_id_o    (bridge_id),
+      .arb_weight_o   (arb_weight),
+      .pm_policy_o    (pm_policy),
+      .aspm_ctl_o     (aspm_ctl),
+      .link_up_i      (link_up),
+      .link_state_i   (link_state),
+      .ing_err_valid_i(ing_err_valid),
+      .ing_err_i      (ing_err),
+      .buf_err_valid_i(buf_err_valid),
+      .buf_err_i      (buf_err),
+      .err_report_o   (err_report)
+  );
+
+  // INGRESS AND SOURCE BUFFERS
+  logic [NUM_PORTS-1:0] ing_valid;
+  logic [NUM_PORTS-1:0] ing_ready;
+  tls_ing_word_t [NUM_PORTS-1:0] ing_word;
+  tls_desc_t [NUM_PORTS-1:0] ing_desc;
+  /* verilator lint_off UNUSEDSIGNAL */  // only the upstream ingress issues configuration requests
+  logic [NUM_PORTS-1:0] port_cfg_req_valid;
+  tls_cfg_req_t [NUM_PORTS-1:0] port_cfg_req;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [NUM_PORTS-1:0] link_valid;
+  tls_link_t [NUM_PORTS-1:0] link;
+  logic [NUM_PORTS-1:0] rd_valid;
+  tls_rd_req_t [NUM_PORTS-1:0] rd_req;
+  tls_word_t [NUM_PORTS-1:0] rd_data;
+  logic [NUM_PORTS-1:0][1:0] bank_busy;
+  logic [NUM_PORTS-1:0] wr_active;
+  tls_entry_t [NUM_PORTS-1:0] wr_entry;
+  tls_widx_t [NUM_PORTS-1:0] wr_words;
+  tls_entry_map_t [NUM_PORTS-1:0] aborted;
+  logic [NUM_PORTS-1:0] rel_valid;
+  tls_release_t [NUM_PORTS-1:0] rel;
+  tls_credit_avail_t [NUM_PORTS-1:0][NUM_CLASSES-1:0] eg_avail;
+  logic [NUM_PORTS-1:0] eg_consume_valid;
+  tls_credit_use_t [NUM_PORTS-1:0] eg_consume;
+  logic [NUM_PORTS-1:0] eg_refund_valid;
+  tls_credit_use_t [NUM_PORTS-1:0] eg_refund;
+  logic [NUM_PORTS-1:0] buf_holds;
+  logic [NUM_PORTS-1:0] fc_pending;
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
+    logic [NUM_PORTS-1:0] rel_to_port;
+    tls_entry_t [NUM_PORTS-1:0] rel_entry;
+
+    tls_ingress #(
+        .CFG (CFG),
+        .PORT(p)
+    ) u_ingress (
+        .clk_i          (dp_clk[p]),
+        .rst_ni         (core_rst_n),
+        .port_rst_i     (port_rst[p]),
+        .in_valid_i     (rx_valid[p]),
+        .in_ready_o     (rx_ready[p]),
+        .in_beat_i      (rx_beat[p]),
+        .route_i        (route),
+        .port_live_i    (port_live),
+        .out_valid_o    (ing_valid[p]),
+        .out_ready_i    (ing_ready[p]),
+        .out_word_o     (ing_word[p]),
+        .out_desc_o     (ing_desc[p]),
+        .cfg_req_valid_o(port_cfg_req_valid[p]),
+        .cfg_req_o      (port_cfg_req[p]),
+        .cfg_rsp_valid_i(cfg_rsp_valid && (p == 0)),
+        .cfg_rsp_i      (cfg_rsp),
+        .err_valid_o    (ing_err_valid[p]),
+        .err_o          (ing_err[p]),
+        .busy_o         (ingress_busy[p])
+    );
+
+    for (genvar e = 0; e < NUM_PORTS; e++) begin : g_rel
+      assign rel_to_port[e] = rel_valid[e] && (rel[e].src == tls_port_t'(p));
+      assign rel_entry[e] = rel[e].entry;
+    end
+
+    tls_credit #(
+        .CFG (CFG),
+        .PORT(p)
+    ) u_credit (
+        .clk_i             (clk_i),
+        .rst_ni            (core_rst_n),
+        .port_rst_i        (port_rst[p]),
+        .in_valid_i        (ing_valid[p]),
+        .in_ready_o        (ing_ready[p]),
+        .in_word_i         (ing_word[p]),
+        .in_desc_i         (ing_desc[p]),
+        .link_valid_o      (link_valid[p]),
+        .link_o            (link[p]),
+        .rd_valid_i        (rd_valid[p]),
+        .rd_req_i          (rd_req[p]),
+        .rd_data_o         (rd_data[p]),
+        .bank_busy_o       (bank_busy[p]),
+        .wr_active_o       (wr_active[p]),
+        .wr_entry_o        (wr_entry[p]),
+        .wr_words_o        (wr_words[p]),
+        .aborted_o         (aborted[p]),
+        .rel_valid_i       (rel_to_port),
+        .rel_entry_i       (rel_entry),
+        .fc_out_valid_o    (fc_out_valid[p]),
+        .fc_out_ready_i    (fc_out_ready[p]),
+        .fc_out_type_o     (fc_out_type[p]),
+        .fc_out_hdr_o      (fc_out_hdr[p]),
+        .fc_out_data_o     (fc_out_data[p]),
+        .fc_init_ready_o   (fc_init_ready[p]),
+        .fc_in_valid_i     (fc_in_valid[p]),
+        .fc_in_init_i      (fc_in_init[p]),
+        .fc_in_type_i      (fc_in_type[p]),
+        .fc_in_hdr_i       (fc_in_hdr[p]),
+        .fc_in_data_i      (fc_in_data[p]),
+        .eg_avail_o        (eg_avail[p]),
+        .eg_consume_valid_i(eg_consume_valid[p]),
+        .eg_consume_i      (eg_consume[p]),
+        .eg_refund_valid_i (eg_refund_valid[p]),
+        .eg_refund_i       (eg_refund[p]),
+        .err_valid_o       (buf_err_valid[p]),
+        .err_o             (buf_err[p]),
+        .holds_o           (buf_holds[p]),
+        .fc_pending_o      (fc_pending[p])
+    );
+  end
+
+  assign cfg_req_valid = port_cfg_req_valid[0];
+  assign cfg_req = port_cfg_req[0];
+
+  // ORDERING QUEUES
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0][NUM_CLASSES-1:0] head_valid;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0][NUM_CLASSES-1:0] head_eligible;
+  tls_entry_t [NUM_PORTS-1:0][NUM_PORTS-1:0][NUM_CLASSES-1:0] head_entry;
+  tls_qinfo_t [NUM_PORTS-1:0][NUM_PORTS-1:0][NUM_CLASSES-1:0] head_info;
+  logic [NUM_PORTS-1:0] pop_valid;
+  tls_port_t [NUM_PORTS-1:0] pop_src;
+  tls_class_e [NUM_PORTS-1:0] pop_cls;
+  logic [NUM_PORTS-1:0] queued;
+
+  for (genvar e = 0; e < NUM_PORTS; e++) begin : g_order
+    tls_order #(
+        .CFG (CFG),
+        .PORT(e)
+    ) u_order (
+        .clk_i          (clk_i),
+        .rst_ni         (core_rst_n),
+        .link_valid_i   (link_valid),
+        .link_i         (link),
+        .head_valid_o   (head_valid[e]),
+        .head_eligible_o(head_eligible[e]),
+        .head_entry_o   (head_entry[e]),
+        .head_info_o    (head_info[e]),
+        .pop_valid_i    (pop_valid[e]),
+        .pop_src_i      (pop_src[e]),
+        .pop_cls_i      (pop_cls[e]),
+        .queued_o       (queued[e])
+    );
+  end
+
+  // CROSSBAR
+  logic [NUM_PORTS-1:0] eg_hold;
+  logic [NUM_PORTS-1:0] eg_wake;
+  logic [NUM_PORTS-1:0] eg_busy;
+  tls_word_t [NUM_PORTS-1:0] cpl_req_word;
+  logic [NUM_PORTS-1:0][2:0] cpl_status;
+  tls_word_t [NUM_PORTS-1:0] cpl_word;
+  logic msg_valid;
+  logic msg_ready;
+  tls_word_t msg_word;
+  logic consume_valid;
+  tls_consume_t consume;
+
+  tls_xbar #(
+      .CFG(CFG)
+  ) u_xbar (
+      .clk_i             (clk_i),
+      .rst_ni            (core_rst_n),
+      .eg_clk_i          (dp_clk),
+      .port_rst_i        (port_rst),
+      .head_valid_i      (head_valid),
+      .head_eligible_i   (head_eligible),
+      .head_entry_i      (head_entry),
+      .head_info_i       (head_info),
+      .pop_valid_o       (pop_valid),
+      .pop_src_o         (pop_src),
+      .pop_cls_o         (pop_cls),
+      .rd_valid_o        (rd_valid),
+      .rd_req_o          (rd_req),
+      .rd_data_i         (rd_data),
+      .bank_busy_i       (bank_busy),
+      .wr_active_i       (wr_active),
+      .wr_entry_i        (wr_entry),
+      .wr_words_i        (wr_words),
+      .aborted_i         (aborted),
+      .rel_valid_o       (rel_valid),
+      .rel_o             (rel),
+      .eg_avail_i        (eg_avail),
+      .eg_consume_valid_o(eg_consume_valid),
+      .eg_consume_o      (eg_consume),
+      .eg_refund_valid_o (eg_refund_valid),
+      .eg_refund_o       (eg_refund),
+      .arb_weight_i      (arb_weight),
+      .eg_hold_i         (eg_hold),
+      .eg_drain_i        (~port_live),
+      .eg_wake_o         (eg_wake),
+      .cpl_req_word_o    (cpl_req_word),
+      .cpl_status_o      (cpl_status),
+      .cpl_word_i        (cpl_word),
+      .msg_valid_i       (msg_valid),
+      .msg_word_i        (msg_word),
+      .msg_ready_o       (msg_ready),
+      .consume_valid_o   (consume_valid),
+      .consume_o         (consume),
+      .tx_valid_o        (tx_valid),
+      .tx_ready_i        (tx_ready),
+      .tx_beat_o         (tx_beat),
+      .eg_busy_o         (eg_busy)
+  );
+
+  // INTERNAL SOURCE
+  logic pme_to_ack_req;
+
+  tls_msg #(
+      .CFG(CFG)
+  ) u_msg (
+      .clk_i           (clk_i),
+      .rst_ni          (core_rst_n),
+      .bridge_id_i     (bridge_id),
+      .route_i         (route),
+      .cpl_req_word_i  (cpl_req_word),
+      .cpl_status_i    (cpl_status),
+      .cpl_word_o      (cpl_word),
+      .msg_valid_o     (msg_valid),
+      .msg_word_o      (msg_word),
+      .msg_ready_i     (msg_ready),
+      .consume_valid_i (consume_valid),
+      .consume_i       (consume),
+      .err_report_i    (err_report),
+      .pme_to_ack_req_i(pme_to_ack_req)
+  );
+
+  // POWER MANAGEMENT
+  logic [NUM_PORTS-1:0] sec_bus_reset;
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_sbr
+    assign sec_bus_reset[p] = route[p].sec_bus_reset;
+  end
+
+  tls_pm #(
+      .CFG(CFG)
+  ) u_pm (
+      .clk_i           (clk_i),
+      .rst_ni          (core_rst_n),
+      .link_up_i       (link_up),
+      .link_state_i    (link_state),
+      .pm_accept_i     (pm_accept),
+      .pm_refuse_i     (pm_refuse),
+      .pm_req_o        (pm_req),
+      .pm_exit_o       (pm_exit),
+      .hot_reset_out_o (hot_reset_out),
+      .pm_policy_i     (pm_policy),
+      .aspm_ctl_i      (aspm_ctl),
+      .sec_bus_reset_i (sec_bus_reset),
+      .rx_valid_i      (raw_rx_valid),
+      .upsize_busy_i   (upsize_busy),
+      .ingress_busy_i  (ingress_busy),
+      .buf_holds_i     (buf_holds),
+      .fc_pending_i    (fc_pending),
+      .queued_i        (queued),
+      .eg_busy_i       (eg_busy),
+      .eg_wake_i       (eg_wake),
+      .consume_valid_i (consume_valid),
+      .consume_i       (consume),
+      .pme_to_ack_req_o(pme_to_ack_req),
+      .eg_hold_o       (eg_hold),
+      .port_rst_o      (port_rst),
+      .port_live_o     (port_live),
+      .dp_clk_en_o     (dp_clk_en)
+  );
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_upstream_never_port_reset :
+  assert property (@(posedge clk_i) disable iff (!core_rst_n) !port_rst[0]);
+
+  a_tx_stable_until_ready :
+  assert property (@(posedge clk_i) disable iff (!core_rst_n)
+      up_rsp_o.tx_valid && !up_req_i.tx_ready |=> up_rsp_o.tx_valid && $stable(up_rsp_o.tx_data));
+`endif
+
+endmodule
