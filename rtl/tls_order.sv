@@ -1,0 +1,72 @@
+// Ordering queues of one egress: linked lists per source and class.
+module tls_order
+  import tls_pkg::*;
+#(
+    parameter tls_cfg_t CFG = CFG_DEFAULT,
+    parameter int unsigned PORT = 0,
+    localparam int unsigned NUM_PORTS = CFG.num_dsp + 1
+) (
+    input  logic                                        clk_i,
+    input  logic                                        rst_ni,
+    input  logic       [NUM_PORTS-1:0]                  link_valid_i,
+    input  tls_link_t  [NUM_PORTS-1:0]                  link_i,
+    output logic       [NUM_PORTS-1:0][NUM_CLASSES-1:0] head_valid_o,
+    output logic       [NUM_PORTS-1:0][NUM_CLASSES-1:0] head_eligible_o,
+    output tls_entry_t [NUM_PORTS-1:0][NUM_CLASSES-1:0] head_entry_o,
+    output tls_qinfo_t [NUM_PORTS-1:0][NUM_CLASSES-1:0] head_info_o,
+    input  logic                                        pop_valid_i,
+    input  tls_port_t                                   pop_src_i,
+    input  tls_class_e                                  pop_cls_i,
+    output logic                                        queued_o
+);
+
+  // SOURCES
+  logic [NUM_PORTS-1:0] source_link;
+  logic [NUM_PORTS-1:0] source_pop;
+
+  for (genvar s = 0; s < NUM_PORTS; s++) begin : g_source
+    assign source_link[s] = link_valid_i[s] && link_i[s].egress_mask[PORT];
+    assign source_pop[s]  = pop_valid_i && (pop_src_i == tls_port_t'(s));
+
+    tls_order_source #(
+        .CFG(CFG),
+        .SRC(s)
+    ) u_source (
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .link_valid_i   (source_link[s]),
+        .link_i         (link_i[s]),
+        .pop_valid_i    (source_pop[s]),
+        .pop_cls_i      (pop_cls_i),
+        .head_valid_o   (head_valid_o[s]),
+        .head_eligible_o(head_eligible_o[s]),
+        .head_entry_o   (head_entry_o[s]),
+        .head_info_o    (head_info_o[s])
+    );
+  end
+
+  assign queued_o = |head_valid_o;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_pop_source :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pop_valid_i |-> 32'(pop_src_i) < NUM_PORTS)
+  else $error("tls_order %0d: pop of source %0d", PORT, pop_src_i);
+
+  a_pop_valid_head :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pop_valid_i && (32'(pop_src_i) < NUM_PORTS) && (pop_cls_i inside {CLS_P, CLS_NP, CLS_CPL})
+      |-> head_valid_o[pop_src_i][pop_cls_i])
+  else $error("tls_order %0d: pop of an empty list", PORT);
+
+  a_eligible_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (head_eligible_o & ~head_valid_o) == '0)
+  else $error("tls_order %0d: eligible head that is not valid", PORT);
+
+  a_queued :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) queued_o == (head_valid_o != '0))
+  else $error("tls_order %0d: queued flag disagrees with the heads", PORT);
+`endif
+
+endmodule
