@@ -1,0 +1,212 @@
+// Egress arbitration, source read scheduling and the 256-bit crossbar.
+module tls_xbar
+  import tls_pkg::*;
+#(
+    parameter tls_cfg_t CFG = CFG_DEFAULT,
+    localparam int unsigned NUM_PORTS = CFG.num_dsp + 1
+) (
+    input logic clk_i,
+    /* verilator lint_off SYNCASYNCNET */  // assertions use the reset in disable iff
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    input logic [NUM_PORTS-1:0] eg_clk_i,  // gated egress clocks
+    input logic [NUM_PORTS-1:0] port_rst_i,
+    input  logic [NUM_PORTS-1:0][NUM_PORTS-1:0][NUM_CLASSES-1:0]        head_valid_i,      // [egress][source][class]
+    input logic [NUM_PORTS-1:0][NUM_PORTS-1:0][NUM_CLASSES-1:0] head_eligible_i,
+    input tls_entry_t [NUM_PORTS-1:0][NUM_PORTS-1:0][NUM_CLASSES-1:0] head_entry_i,
+    input tls_qinfo_t [NUM_PORTS-1:0][NUM_PORTS-1:0][NUM_CLASSES-1:0] head_info_i,
+    output logic [NUM_PORTS-1:0] pop_valid_o,  // per egress
+    output tls_port_t [NUM_PORTS-1:0] pop_src_o,
+    output tls_class_e [NUM_PORTS-1:0] pop_cls_o,
+    output logic [NUM_PORTS-1:0] rd_valid_o,  // per source
+    output tls_rd_req_t [NUM_PORTS-1:0] rd_req_o,
+    input tls_word_t [NUM_PORTS-1:0] rd_data_i,
+    input logic [NUM_PORTS-1:0][1:0] bank_busy_i,
+    input logic [NUM_PORTS-1:0] wr_active_i,
+    input tls_entry_t [NUM_PORTS-1:0] wr_entry_i,
+    input tls_widx_t [NUM_PORTS-1:0] wr_words_i,
+    input tls_entry_map_t [NUM_PORTS-1:0] aborted_i,
+    output logic [NUM_PORTS-1:0] rel_valid_o,  // per egress
+    output tls_release_t [NUM_PORTS-1:0] rel_o,
+    input tls_credit_avail_t [NUM_PORTS-1:0][NUM_CLASSES-1:0] eg_avail_i,
+    output logic [NUM_PORTS-1:0] eg_consume_valid_o,
+    output tls_credit_use_t [NUM_PORTS-1:0] eg_consume_o,
+    output logic [NUM_PORTS-1:0] eg_refund_valid_o,
+    output tls_credit_use_t [NUM_PORTS-1:0] eg_refund_o,
+    input logic [NUM_PORTS-1:0][NUM_PORTS-1:0][3:0] arb_weight_i,  // [egress][source]
+    input logic [NUM_PORTS-1:0] eg_hold_i,
+    input logic [NUM_PORTS-1:0] eg_drain_i,
+    output logic [NUM_PORTS-1:0] eg_wake_o,
+    output tls_word_t [NUM_PORTS-1:0] cpl_req_word_o,
+    output logic [NUM_PORTS-1:0][2:0] cpl_status_o,
+    input tls_word_t [NUM_PORTS-1:0] cpl_word_i,
+    input logic msg_valid_i,
+    input tls_word_t msg_word_i,
+    output logic msg_ready_o,
+    output logic consume_valid_o,
+    output tls_consume_t consume_o,
+    output logic [NUM_PORTS-1:0] tx_valid_o,
+    input logic [NUM_PORTS-1:0] tx_ready_i,
+    output tls_beat_t [NUM_PORTS-1:0] tx_beat_o,  // err carries the poison flag
+    output logic [NUM_PORTS-1:0] eg_busy_o
+);
+
+  // ARBITERS AND EGRESS STREAMS
+  logic         [NUM_PORTS-1:0]                start_valid;
+  logic         [NUM_PORTS-1:0]                start_msg;
+  logic         [NUM_PORTS-1:0]                start_drop;
+  tls_port_t    [NUM_PORTS-1:0]                start_src;
+  tls_entry_t   [NUM_PORTS-1:0]                start_entry;
+  tls_qinfo_t   [NUM_PORTS-1:0]                start_info;
+  logic         [NUM_PORTS-1:0]                cur_valid;
+  logic         [NUM_PORTS-1:0]                next_valid;
+  logic         [NUM_PORTS-1:0]                msg_pending;
+  logic         [NUM_PORTS-1:0]                msg_ready;
+  logic         [NUM_PORTS-1:0]                req_valid;
+  tls_port_t    [NUM_PORTS-1:0]                req_src;
+  tls_rd_req_t  [NUM_PORTS-1:0]                req;
+  logic         [NUM_PORTS-1:0]                gnt;
+  logic         [NUM_PORTS-1:0]                take_consume;
+  tls_consume_t [NUM_PORTS-1:0]                take;
+  logic         [NUM_PORTS-1:0]                arb_busy;
+  logic         [NUM_PORTS-1:0]                stream_busy;
+  logic         [NUM_PORTS-1:0][NUM_PORTS-1:0] sched_gnt;  // [source][egress]
+
+  for (genvar e = 0; e < NUM_PORTS; e++) begin : g_egress
+    logic clear;
+
+    assign clear = port_rst_i[e] && eg_drain_i[e];
+
+    tls_xbar_arb #(
+        .CFG(CFG)
+    ) u_arb (
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .clear_i        (clear),
+        .head_valid_i   (head_valid_i[e]),
+        .head_eligible_i(head_eligible_i[e]),
+        .head_entry_i   (head_entry_i[e]),
+        .head_info_i    (head_info_i[e]),
+        .avail_i        (eg_avail_i[e]),
+        .weight_i       (arb_weight_i[e]),
+        .hold_i         (eg_hold_i[e]),
+        .drain_i        (eg_drain_i[e]),
+        .msg_valid_i    (msg_valid_i && (e == 0)),
+        .msg_ready_o    (msg_ready[e]),
+        .cur_valid_i    (cur_valid[e]),
+        .next_valid_i   (next_valid[e]),
+        .msg_pending_i  (msg_pending[e]),
+        .pop_valid_o    (pop_valid_o[e]),
+        .pop_src_o      (pop_src_o[e]),
+        .pop_cls_o      (pop_cls_o[e]),
+        .consume_valid_o(eg_consume_valid_o[e]),
+        .consume_o      (eg_consume_o[e]),
+        .start_valid_o  (start_valid[e]),
+        .start_msg_o    (start_msg[e]),
+        .start_drop_o   (start_drop[e]),
+        .start_src_o    (start_src[e]),
+        .start_entry_o  (start_entry[e]),
+        .start_info_o   (start_info[e]),
+        .wake_o         (eg_wake_o[e]),
+        .busy_o         (arb_busy[e])
+    );
+
+    tls_xbar_egress #(
+        .CFG (CFG),
+        .PORT(e)
+    ) u_egress (
+        .clk_i          (clk_i),
+        .eg_clk_i       (eg_clk_i[e]),
+        .rst_ni         (rst_ni),
+        .port_rst_i     (port_rst_i[e]),
+        .drain_i        (eg_drain_i[e]),
+        .start_valid_i  (start_valid[e]),
+        .start_msg_i    (start_msg[e]),
+        .start_drop_i   (start_drop[e]),
+        .start_src_i    (start_src[e]),
+        .start_entry_i  (start_entry[e]),
+        .start_info_i   (start_info[e]),
+        .msg_word_i     (msg_word_i),
+        .cur_valid_o    (cur_valid[e]),
+        .next_valid_o   (next_valid[e]),
+        .msg_pending_o  (msg_pending[e]),
+        .req_valid_o    (req_valid[e]),
+        .req_src_o      (req_src[e]),
+        .req_o          (req[e]),
+        .gnt_i          (gnt[e]),
+        .rd_data_i      (rd_data_i),
+        .wr_active_i    (wr_active_i),
+        .wr_entry_i     (wr_entry_i),
+        .wr_words_i     (wr_words_i),
+        .aborted_i      (aborted_i),
+        .rel_valid_o    (rel_valid_o[e]),
+        .rel_o          (rel_o[e]),
+        .refund_valid_o (eg_refund_valid_o[e]),
+        .refund_o       (eg_refund_o[e]),
+        .consume_valid_o(take_consume[e]),
+        .consume_o      (take[e]),
+        .cpl_req_word_o (cpl_req_word_o[e]),
+        .cpl_status_o   (cpl_status_o[e]),
+        .cpl_word_i     (cpl_word_i[e]),
+        .tx_valid_o     (tx_valid_o[e]),
+        .tx_ready_i     (tx_ready_i[e]),
+        .tx_beat_o      (tx_beat_o[e]),
+        .busy_o         (stream_busy[e])
+    );
+
+    always_comb begin
+      gnt[e] = 1'b0;
+      for (int s = 0; s < NUM_PORTS; s++) begin
+        gnt[e] = gnt[e] || sched_gnt[s][e];
+      end
+    end
+
+    assign eg_busy_o[e] = arb_busy[e] || stream_busy[e];
+  end
+
+  // SOURCE READ SCHEDULERS
+  for (genvar s = 0; s < NUM_PORTS; s++) begin : g_source
+    logic [NUM_PORTS-1:0] src_req;
+
+    for (genvar e = 0; e < NUM_PORTS; e++) begin : g_req
+      assign src_req[e] = req_valid[e] && (req_src[e] == tls_port_t'(s));
+    end
+
+    tls_xbar_sched #(
+        .CFG(CFG)
+    ) u_sched (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .req_valid_i(src_req),
+        .req_i      (req),
+        .bank_busy_i(bank_busy_i[s]),
+        .rd_valid_o (rd_valid_o[s]),
+        .rd_req_o   (rd_req_o[s]),
+        .gnt_o      (sched_gnt[s])
+    );
+  end
+
+  // UPSTREAM EGRESS SIDE CHANNELS
+  // Only egress 0 takes messages and consumes, the others tie these off inside.
+  always_comb begin
+    consume_o = '0;
+    for (int e = 0; e < NUM_PORTS; e++) begin
+      if (take_consume[e]) begin
+        consume_o = take[e];
+      end
+    end
+  end
+
+  assign consume_valid_o = |take_consume;
+  assign msg_ready_o = |msg_ready;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_one_consume :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(take_consume));
+
+  a_msg_ready_upstream :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) msg_ready_o |-> msg_ready[0]);
+`endif
+
+endmodule

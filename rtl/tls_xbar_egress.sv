@@ -1,0 +1,477 @@
+// Stream slots, read requests, crossbar select and output FIFO of one egress.
+module tls_xbar_egress
+  import tls_pkg::*;
+#(
+    parameter tls_cfg_t CFG = CFG_DEFAULT,
+    parameter int unsigned PORT = 0,
+    localparam int unsigned NUM_PORTS = CFG.num_dsp + 1
+) (
+    input  logic                            clk_i,
+    input  logic                            eg_clk_i,         // gated clock of the datapath
+    input  logic                            rst_ni,
+    input  logic                            port_rst_i,
+    input  logic                            drain_i,
+    input  logic                            start_valid_i,
+    input  logic                            start_msg_i,
+    input  logic                            start_drop_i,
+    input  tls_port_t                       start_src_i,
+    input  tls_entry_t                      start_entry_i,
+    /* verilator lint_off UNUSEDSIGNAL */  // ordering fields end at the arbiter
+    input  tls_qinfo_t                      start_info_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  tls_word_t                       msg_word_i,
+    output logic                            cur_valid_o,
+    output logic                            next_valid_o,
+    output logic                            msg_pending_o,
+    output logic                            req_valid_o,
+    output tls_port_t                       req_src_o,
+    output tls_rd_req_t                     req_o,
+    input  logic                            gnt_i,
+    input  tls_word_t       [NUM_PORTS-1:0] rd_data_i,
+    input  logic            [NUM_PORTS-1:0] wr_active_i,
+    input  tls_entry_t      [NUM_PORTS-1:0] wr_entry_i,
+    input  tls_widx_t       [NUM_PORTS-1:0] wr_words_i,
+    input  tls_entry_map_t  [NUM_PORTS-1:0] aborted_i,
+    output logic                            rel_valid_o,
+    output tls_release_t                    rel_o,
+    output logic                            refund_valid_o,
+    output tls_credit_use_t                 refund_o,
+    output logic                            consume_valid_o,
+    output tls_consume_t                    consume_o,
+    output tls_word_t                       cpl_req_word_o,
+    output logic            [          2:0] cpl_status_o,
+    input  tls_word_t                       cpl_word_i,
+    output logic                            tx_valid_o,
+    input  logic                            tx_ready_i,
+    output tls_beat_t                       tx_beat_o,
+    output logic                            busy_o
+);
+
+  localparam int unsigned DEPTH = CFG.out_fifo_words;
+  localparam int unsigned CNT_W = $clog2(DEPTH + 1);
+  localparam logic [UP_DWC_W-1:0] FULL_DWC = UP_DWC_W'(WORD_DW);
+  localparam logic [UP_DWC_W-1:0] MSG_DWC = UP_DWC_W'(4);
+  localparam bit TAKES_CONSUME = (PORT == 0);
+
+  // One TLP granted to this egress
+  typedef struct packed {
+    logic                   valid;
+    logic                   msg;         // generated message, word held in msg_data_q
+    logic                   drop;        // popped while draining
+    tls_action_e            action;
+    tls_port_t              src;
+    tls_entry_t             entry;
+    tls_class_e             cls;
+    logic [TLP_DCRED_W-1:0] dcred;
+    tls_widx_t              last_widx;
+    logic [UP_DWC_W-1:0]    last_dwc;
+    logic [2:0]             cpl_status;
+    logic [7:0]             msg_code;
+    logic                   marker;
+    tls_widx_t              widx;        // next word to read
+    logic                   started;     // word 0 read
+    logic                   aborted;     // entry seen aborted one cycle ago
+    logic                   word_ok;     // word widx seen written one cycle ago
+  } slot_t;
+
+  // Word between the source read and the crossbar register
+  typedef struct packed {
+    logic valid;
+    tls_port_t src;
+    logic sop;
+    logic eop;
+    logic [UP_DWC_W-1:0] dw_count;
+    logic poison;
+    logic msg;
+    logic cpl;
+    logic [2:0] cpl_status;
+  } flight_t;
+
+  slot_t           cur_q;
+  slot_t           next_q;
+  flight_t         flight_q;
+  logic            x_valid_q;
+  logic            x_cpl_q;
+  logic      [2:0] x_cpl_status_q;
+  tls_beat_t       x_beat_q;
+  logic            clear;
+
+  assign clear = port_rst_i && drain_i;
+
+  // ENTRY LOOKUPS
+  // Written and aborted state are both sampled one cycle before they are used, so a word
+  // is read only if the entry was not yet aborted when that word was seen written.
+  function automatic logic word_written(logic active, tls_entry_t wr_entry, tls_widx_t wr_words,
+                                        tls_entry_t entry, tls_widx_t widx);
+    return !active || (wr_entry != entry) || (widx < wr_words);
+  endfunction
+
+  tls_port_t      aux_src;
+  tls_entry_t     aux_entry;
+  tls_entry_map_t cur_map;
+  tls_entry_map_t aux_map;
+  logic           cur_abort_seen;
+  logic           aux_abort_seen;
+  logic           cur_stay_ok;
+  logic           cur_adv_ok;
+  logic           aux_ok;
+
+  // The second lookup serves a grant when there is one, and the waiting slot otherwise.
+  assign aux_src   = start_valid_i ? start_src_i : next_q.src;
+  assign aux_entry = start_valid_i ? start_entry_i : next_q.entry;
+
+  always_comb begin
+    cur_map = '0;
+    aux_map = '0;
+    cur_stay_ok = 1'b0;
+    cur_adv_ok = 1'b0;
+    aux_ok = 1'b0;
+    for (int s = 0; s < NUM_PORTS; s++) begin
+      if (cur_q.src == tls_port_t'(s)) begin
+        cur_map = aborted_i[s];
+        cur_stay_ok =
+            word_written(wr_active_i[s], wr_entry_i[s], wr_words_i[s], cur_q.entry, cur_q.widx);
+        cur_adv_ok = word_written(wr_active_i[s], wr_entry_i[s], wr_words_i[s], cur_q.entry,
+                                  cur_q.widx + 1'b1);
+      end
+      if (aux_src == tls_port_t'(s)) begin
+        aux_map = aborted_i[s];
+        aux_ok  = word_written(wr_active_i[s], wr_entry_i[s], wr_words_i[s], aux_entry, '0);
+      end
+    end
+    cur_abort_seen = cur_map[cur_q.entry];
+    aux_abort_seen = aux_map[aux_entry];
+  end
+
+  // CURRENT TLP
+  logic [CNT_W-1:0] fifo_count;
+  logic             room;
+  logic             cur_stream;
+  logic             cur_quick;
+  logic             terminate;
+  logic             drop_now;
+  logic             inject_poison;
+  logic             inject_msg;
+  logic             last_read;
+  logic             cur_done;
+  logic             release_now;
+  logic             refund_now;
+  logic             consume_now;
+
+  // Reads in flight count against the FIFO, so a granted read always finds space.
+  assign room = (32'(fifo_count) + 32'(flight_q.valid) + 32'(x_valid_q)) < DEPTH;
+
+  assign cur_stream = cur_q.valid && !cur_q.msg && !cur_q.drop
+      && ((cur_q.action == ACT_FORWARD) || (cur_q.action == ACT_CPL_GEN));
+  assign cur_quick = cur_q.valid && !cur_q.msg && !cur_stream;
+  assign terminate = cur_stream && (cur_q.aborted || drain_i);
+  assign drop_now = terminate && !cur_q.started;
+  assign inject_poison = terminate && cur_q.started && room;
+  assign inject_msg = cur_q.valid && cur_q.msg && room;
+
+  assign req_valid_o = cur_stream && !terminate && cur_q.word_ok && room;
+  assign req_src_o = cur_q.src;
+  assign req_o = '{entry: cur_q.entry, widx: cur_q.widx};
+
+  assign last_read = gnt_i && (cur_q.widx == cur_q.last_widx);
+  assign cur_done = cur_quick || drop_now || inject_poison || inject_msg || last_read;
+  assign release_now = cur_quick || drop_now || inject_poison || last_read;
+  assign refund_now = (drop_now || inject_poison) && !drain_i;
+  assign consume_now = TAKES_CONSUME && cur_quick && !cur_q.drop && !cur_q.aborted
+      && (cur_q.action == ACT_CONSUME);
+
+  // SLOT UPDATE
+  slot_t start_slot;
+  slot_t cur_upd;
+  slot_t next_upd;
+  slot_t cur_d;
+  slot_t next_d;
+  logic  cur_free;
+
+  always_comb begin
+    start_slot = '0;
+    start_slot.valid = start_valid_i;
+    start_slot.msg = start_msg_i;
+    start_slot.drop = start_drop_i;
+    start_slot.action = start_info_i.action;
+    start_slot.src = start_src_i;
+    start_slot.entry = start_entry_i;
+    start_slot.cls = start_info_i.cls;
+    start_slot.dcred = start_info_i.dcred;
+    start_slot.last_dwc = start_msg_i ? MSG_DWC : start_info_i.last_dwc;
+    start_slot.cpl_status = start_info_i.cpl_status;
+    start_slot.msg_code = start_info_i.msg_code;
+    start_slot.marker = start_info_i.marker;
+    if (start_msg_i || (start_info_i.action != ACT_FORWARD)) begin
+      start_slot.last_widx = '0;
+    end else begin
+      start_slot.last_widx = start_info_i.nwords - 1'b1;
+    end
+    start_slot.aborted = !start_msg_i && aux_abort_seen;
+    start_slot.word_ok = start_msg_i || aux_ok;
+  end
+
+  always_comb begin
+    cur_upd = cur_q;
+    cur_upd.aborted = cur_q.aborted || cur_abort_seen;
+    if (gnt_i) begin
+      cur_upd.widx = cur_q.widx + 1'b1;
+      cur_upd.started = 1'b1;
+      cur_upd.word_ok = cur_adv_ok;
+    end else begin
+      cur_upd.word_ok = cur_q.word_ok || cur_stay_ok;
+    end
+
+    next_upd = next_q;
+    if (!start_valid_i) begin
+      next_upd.aborted = next_q.aborted || (!next_q.msg && aux_abort_seen);
+      next_upd.word_ok = next_q.word_ok || aux_ok;
+    end
+  end
+
+  assign cur_free = !cur_q.valid || cur_done;
+
+  always_comb begin
+    if (!cur_free) begin
+      cur_d  = cur_upd;
+      next_d = next_q.valid ? next_upd : start_slot;
+    end else if (next_q.valid) begin
+      cur_d  = next_upd;
+      next_d = start_slot;
+    end else begin
+      cur_d  = start_slot;
+      next_d = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cur_q  <= '0;
+      next_q <= '0;
+    end else begin
+      cur_q  <= cur_d;
+      next_q <= next_d;
+    end
+  end
+
+  assign cur_valid_o = cur_q.valid;
+  assign next_valid_o = next_q.valid;
+  assign msg_pending_o = (cur_q.valid && cur_q.msg) || (next_q.valid && next_q.msg)
+      || (flight_q.valid && flight_q.msg);
+
+  // RELEASE, REFUND AND CONSUME
+  logic            rel_valid_q;
+  tls_release_t    rel_q;
+  logic            refund_valid_q;
+  tls_credit_use_t refund_q;
+  logic            consume_valid_q;
+  tls_consume_t    consume_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rel_valid_q     <= 1'b0;
+      rel_q           <= '0;
+      refund_valid_q  <= 1'b0;
+      refund_q        <= '0;
+      consume_valid_q <= 1'b0;
+      consume_q       <= '0;
+    end else begin
+      rel_valid_q     <= release_now;
+      refund_valid_q  <= refund_now;
+      consume_valid_q <= consume_now;
+      if (release_now) begin
+        rel_q <= '{src: cur_q.src, entry: cur_q.entry};
+      end
+      if (refund_now) begin
+        refund_q <= '{cls: cur_q.cls, dcred: cur_q.dcred};
+      end
+      if (consume_now) begin
+        consume_q <= '{src: cur_q.src, code: cur_q.msg_code, marker: cur_q.marker};
+      end
+    end
+  end
+
+  assign rel_valid_o = rel_valid_q;
+  assign rel_o = rel_q;
+  assign refund_valid_o = refund_valid_q;
+  assign refund_o = refund_q;
+  assign consume_valid_o = consume_valid_q;
+  assign consume_o = consume_q;
+
+  // READ IN FLIGHT
+  flight_t flight_d;
+
+  always_comb begin
+    flight_d = '0;
+    flight_d.valid = gnt_i || inject_poison || inject_msg;
+    flight_d.src = cur_q.src;
+    flight_d.sop = (cur_q.widx == '0) && !inject_poison;
+    flight_d.eop = last_read || inject_poison || inject_msg;
+    flight_d.dw_count = (last_read || inject_msg) ? cur_q.last_dwc : FULL_DWC;
+    flight_d.poison = inject_poison;
+    flight_d.msg = inject_msg;
+    flight_d.cpl = cur_q.action == ACT_CPL_GEN;
+    flight_d.cpl_status = cur_q.cpl_status;
+  end
+
+  always_ff @(posedge eg_clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flight_q <= '0;
+    end else if (clear) begin
+      flight_q <= '0;
+    end else begin
+      flight_q <= flight_d;
+    end
+  end
+
+  // Generated message word, captured at its grant
+  tls_word_t msg_data_q;
+
+  always_ff @(posedge eg_clk_i) begin
+    if (start_valid_i && start_msg_i) begin
+      msg_data_q <= msg_word_i;
+    end
+  end
+
+  // CROSSBAR SELECT
+  tls_word_t select_data;
+
+  always_comb begin
+    select_data = '0;
+    if (flight_q.msg) begin
+      select_data = msg_data_q;
+    end else if (!flight_q.poison) begin
+      for (int s = 0; s < NUM_PORTS; s++) begin
+        if (flight_q.src == tls_port_t'(s)) begin
+          select_data = rd_data_i[s];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge eg_clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      x_valid_q      <= 1'b0;
+      x_cpl_q        <= 1'b0;
+      x_cpl_status_q <= '0;
+    end else if (clear) begin
+      x_valid_q      <= 1'b0;
+      x_cpl_q        <= 1'b0;
+      x_cpl_status_q <= '0;
+    end else begin
+      x_valid_q <= flight_q.valid;
+      if (flight_q.valid) begin
+        x_cpl_q        <= flight_q.cpl;
+        x_cpl_status_q <= flight_q.cpl_status;
+      end
+    end
+  end
+
+  always_ff @(posedge eg_clk_i) begin
+    if (flight_q.valid) begin
+      x_beat_q <= '{
+          sop: flight_q.sop,
+          eop: flight_q.eop,
+          dw_count: flight_q.dw_count,
+          err: flight_q.poison,
+          data: select_data
+      };
+    end
+  end
+
+  // A completion built by the switch replaces the request word it was read from.
+  assign cpl_req_word_o = x_beat_q.data;
+  assign cpl_status_o   = x_cpl_status_q;
+
+  // OUTPUT FIFO
+  tls_beat_t push_beat;
+  logic      fifo_full;
+  logic      fifo_empty;
+
+  always_comb begin
+    push_beat = x_beat_q;
+    if (x_cpl_q) begin
+      push_beat.data = cpl_word_i;
+    end
+  end
+
+  tls_fifo #(
+      .T    (tls_beat_t),
+      .DEPTH(DEPTH)
+  ) u_out_fifo (
+      .clk_i      (eg_clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (clear),
+      .push_i     (x_valid_q),
+      .push_data_i(push_beat),
+      .full_o     (fifo_full),
+      .pop_i      (tx_ready_i && !fifo_empty),
+      .pop_data_o (tx_beat_o),
+      .empty_o    (fifo_empty),
+      .count_o    (fifo_count)
+  );
+
+  assign tx_valid_o = !fifo_empty;
+
+  // BUSY
+  // The downsizer has no busy output, so its word is tracked here to keep the clock running
+  // until the last beat leaves. While it holds a word its ready is high only with that beat.
+  logic down_holds_q;
+
+  if (PORT != 0) begin : g_down_track
+    always_ff @(posedge eg_clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        down_holds_q <= 1'b0;
+      end else if (tx_valid_o && tx_ready_i) begin
+        down_holds_q <= 1'b1;
+      end else if (tx_ready_i) begin
+        down_holds_q <= 1'b0;
+      end
+    end
+  end else begin : g_no_down
+    assign down_holds_q = 1'b0;
+  end
+
+  assign busy_o = cur_q.valid || next_q.valid || flight_q.valid || x_valid_q || !fifo_empty
+      || rel_valid_q || refund_valid_q || consume_valid_q || down_holds_q;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_start_has_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start_valid_i |-> !next_q.valid)
+  else $error("tls_xbar_egress: grant with both slots taken");
+
+  a_gnt_requested :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) gnt_i |-> req_valid_o);
+
+  a_forward_words :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      start_valid_i && !start_msg_i && !start_drop_i && start_info_i.action == ACT_FORWARD
+      |-> start_info_i.nwords != '0);
+
+  if (!TAKES_CONSUME) begin : g_downstream_check
+    a_no_consume :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !(cur_quick && !cur_q.drop && cur_q.action == ACT_CONSUME))
+    else $error("tls_xbar_egress: consumed message queued at a downstream egress");
+
+    a_no_msg :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !(start_valid_i && start_msg_i));
+  end
+
+  a_widx_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cur_stream |-> cur_q.widx <= cur_q.last_widx);
+
+  a_no_fifo_overflow :
+  assert property (@(posedge eg_clk_i) disable iff (!rst_ni || clear) x_valid_q |-> !fifo_full)
+  else $error("tls_xbar_egress: output FIFO overflow");
+
+  a_tx_stable :
+  assert property (@(posedge eg_clk_i) disable iff (!rst_ni || clear)
+      tx_valid_o && !tx_ready_i |=> tx_valid_o && $stable(
+      tx_beat_o
+  ));
+`endif
+
+endmodule
