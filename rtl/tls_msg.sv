@@ -1,0 +1,221 @@
+// Internal source: completions built by the switch and generated messages.
+module tls_msg
+  import tls_pkg::*;
+#(
+    parameter tls_cfg_t CFG = CFG_DEFAULT,
+    localparam int unsigned NUM_PORTS = CFG.num_dsp + 1
+) (
+    input  logic                              clk_i,
+    input  logic                              rst_ni,
+    input  tls_id_t      [NUM_PORTS-1:0]      bridge_id_i,
+    /* verilator lint_off UNUSEDSIGNAL */  // no generated message depends on the bridge windows
+    input  tls_route_t   [NUM_PORTS-1:0]      route_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  tls_word_t    [NUM_PORTS-1:0]      cpl_req_word_i,   // word 0 of the request, per egress
+    input  logic         [NUM_PORTS-1:0][2:0] cpl_status_i,
+    output tls_word_t    [NUM_PORTS-1:0]      cpl_word_o,       // completion, combinational
+    output logic                              msg_valid_o,
+    output tls_word_t                         msg_word_o,
+    input  logic                              msg_ready_i,
+    input  logic                              consume_valid_i,
+    input  tls_consume_t                      consume_i,
+    input  logic         [NUM_PORTS-1:0][2:0] err_report_i,
+    input  logic                              pme_to_ack_req_i
+);
+
+  localparam int unsigned NUM_WIRES = 4;
+  localparam int unsigned NUM_SEVERITIES = 3;  // correctable, nonfatal, fatal
+  localparam int unsigned DW_W = 32;
+  localparam logic [1:0] MSG_TYPE_TOP = 2'b10;  // Type[4:3] of every message
+
+  function automatic logic [7:0] err_code(int unsigned severity);
+    case (severity)
+      0: return MSG_ERR_COR;
+      1: return MSG_ERR_NONFATAL;
+      default: return MSG_ERR_FATAL;
+    endcase
+  endfunction
+
+  // COMPLETION BUILDERS
+  // Configuration requests reach the switch only at port 0. Type 0 addresses the upstream bridge
+  // and Type 1 the downstream bridge of its device number, which answers with its own ID.
+  logic [4:0] cfg_type;
+  logic [4:0] cfg_device;
+  tls_id_t cfg_completer_id;
+
+  assign cfg_type = cpl_req_word_i[0][28:24];
+  assign cfg_device = cpl_req_word_i[0][87:83];
+
+  always_comb begin
+    cfg_completer_id = bridge_id_i[0];
+    if (cfg_type == TYPE_CFG1) begin
+      for (int unsigned p = 1; p < NUM_PORTS; p++) begin
+        if (32'(cfg_device) == p - 1) begin
+          cfg_completer_id = bridge_id_i[p];
+        end
+      end
+    end
+  end
+
+  for (genvar e = 0; e < NUM_PORTS; e++) begin : g_cpl
+    tls_msg_cpl u_cpl (
+        .req_word_i        (cpl_req_word_i[e]),
+        .status_i          (cpl_status_i[e]),
+        .completer_id_i    (bridge_id_i[e]),
+        .cfg_completer_id_i(cfg_completer_id),
+        .cpl_word_o        (cpl_word_o[e])
+    );
+  end
+
+  // VIRTUAL WIRES
+  logic [NUM_WIRES-1:0] intx_level;
+
+  tls_msg_intx #(
+      .CFG(CFG)
+  ) u_intx (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .consume_valid_i(consume_valid_i),
+      .consume_i      (consume_i),
+      .level_o        (intx_level)
+  );
+
+  // PENDING MESSAGES
+  logic [NUM_PORTS-1:0][NUM_SEVERITIES-1:0] err_pending_q;
+  logic ack_pending_q;
+  logic [NUM_WIRES-1:0] intx_sent_q;  // wire levels last reported upstream
+  logic [NUM_WIRES-1:0] intx_pending;
+
+  assign intx_pending = intx_level ^ intx_sent_q;
+
+  // SELECTION
+  // Fixed priority: errors by severity, then PME_TO_Ack, then INTx A to D.
+  logic select_valid;
+  tls_msg_route_e select_route;
+  logic [7:0] select_code;
+  tls_id_t select_id;
+  logic [NUM_PORTS-1:0][NUM_SEVERITIES-1:0] err_clear;
+  logic ack_clear;
+  logic [NUM_WIRES-1:0] intx_clear;
+
+  always_comb begin
+    select_valid = 1'b0;
+    select_route = MSG_ROUTE_RC;
+    select_code = '0;
+    select_id = '0;
+    err_clear = '0;
+    ack_clear = 1'b0;
+    intx_clear = '0;
+
+    for (int s = NUM_SEVERITIES - 1; s >= 0; s--) begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (!select_valid && err_pending_q[p][s]) begin
+          select_valid = 1'b1;
+          select_route = MSG_ROUTE_RC;
+          select_code = err_code(s);
+          select_id = bridge_id_i[p];
+          err_clear[p][s] = 1'b1;
+        end
+      end
+    end
+
+    if (!select_valid && ack_pending_q) begin
+      select_valid = 1'b1;
+      select_route = MSG_ROUTE_GATHER;
+      select_code = MSG_PME_TO_ACK;
+      select_id = bridge_id_i[0];
+      ack_clear = 1'b1;
+    end
+
+    for (int w = 0; w < NUM_WIRES; w++) begin
+      if (!select_valid && intx_pending[w]) begin
+        select_valid = 1'b1;
+        select_route = MSG_ROUTE_LOCAL;
+        select_code = (intx_level[w] ? MSG_ASSERT_INTA : MSG_DEASSERT_INTA) | 8'(w);
+        select_id = bridge_id_i[0];
+        intx_clear[w] = 1'b1;
+      end
+    end
+  end
+
+  // OUTPUT REGISTER
+  logic load;
+  logic msg_valid_q;
+  tls_msg_route_e msg_route_q;
+  logic [7:0] msg_code_q;
+  tls_id_t msg_id_q;
+
+  assign load = !msg_valid_q || msg_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      msg_valid_q <= 1'b0;
+      msg_route_q <= MSG_ROUTE_RC;
+      msg_code_q <= '0;
+      msg_id_q <= '0;
+    end else if (load) begin
+      msg_valid_q <= select_valid;
+      if (select_valid) begin
+        msg_route_q <= select_route;
+        msg_code_q <= select_code;
+        msg_id_q <= select_id;
+      end
+    end
+  end
+
+  // PENDING FLAGS
+  // A report in the cycle its flag is taken sets the flag again, so it is never lost.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_pending_q <= '0;
+      ack_pending_q <= 1'b0;
+      intx_sent_q   <= '0;
+    end else begin
+      err_pending_q <= (err_pending_q & ~(load ? err_clear : '0)) | err_report_i;
+      ack_pending_q <= (ack_pending_q && !(load && ack_clear)) || pme_to_ack_req_i;
+      for (int w = 0; w < NUM_WIRES; w++) begin
+        if (load && intx_clear[w]) begin
+          intx_sent_q[w] <= intx_level[w];
+        end
+      end
+    end
+  end
+
+  // MESSAGE WORD
+  tls_hdr_dw0_t msg_dw0;
+  tls_req_dw1_t msg_dw1;
+
+  always_comb begin
+    msg_dw0 = '0;
+    msg_dw0.fmt = FMT_4DW;
+    msg_dw0.tlp_type = {MSG_TYPE_TOP, msg_route_q};
+
+    msg_dw1.requester_id = msg_id_q;
+    msg_dw1.tag = '0;
+    {msg_dw1.last_be, msg_dw1.first_be} = msg_code_q;
+
+    msg_word_o = '0;
+    msg_word_o[0*DW_W+:DW_W] = msg_dw0;
+    msg_word_o[1*DW_W+:DW_W] = msg_dw1;
+  end
+
+  assign msg_valid_o = msg_valid_q;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_msg_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      msg_valid_o && !msg_ready_i |=> msg_valid_o && $stable(
+      msg_word_o
+  ))
+  else $error("tls_msg: message changed before it was taken");
+
+  a_one_flag_per_message :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      {err_clear, ack_clear, intx_clear}
+  ))
+  else $error("tls_msg: one message selected for two pending flags");
+
+`endif
+
+endmodule
