@@ -466,8 +466,8 @@ Offset  Bits   Field                        Access  Reset
 0x144   15:0   VSEC ID                      RO      0x0001
 0x144   19:16  VSEC Revision                RO      1
 0x144   31:20  VSEC Length                  RO      0x024 (bytes)
-0x148   7:0    L0s Entry Timer              RW      CFG.l0s_entry (8)
-0x148   15:8   L1 Entry Timer               RW      CFG.l1_entry (12), upstream CFG.up_l1_entry (12)
+0x148   7:0    L0s Entry Timer              RW      CFG.l0s_entry (16)
+0x148   15:8   L1 Entry Timer               RW      CFG.l1_entry (8), upstream CFG.up_l1_entry (12)
 0x148   23:16  Hysteresis                   RW      CFG.pm_hysteresis (16)
 0x148   24     Clock Gate Enable            RW      1
 0x14C   31:0   Weights of sources 0 to 7    RW      CFG.arb_weight (1) per implemented source

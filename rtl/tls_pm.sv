@@ -94,7 +94,13 @@ module tls_pm
 
   assign busy_l0s = queued_i | eg_busy_i | fc_pending_i | eg_wake_i;
   assign busy_l1 = busy_l0s | buf_holds_i | ingress_busy_i | upsize_busy_i | rx_valid_i;
-  assign wake = eg_wake_i | fc_pending_i;
+  // Traffic entering any downstream port wakes the upstream link before it is even decoded,
+  // because nearly all of it heads upstream.
+  logic dsp_receiving;
+
+  assign dsp_receiving = |(rx_valid_i[NUM_PORTS-1:1] | upsize_busy_i[NUM_PORTS-1:1] |
+                           ingress_busy_i[NUM_PORTS-1:1]);
+  assign wake = (eg_wake_i | fc_pending_i) | {{(NUM_PORTS - 1) {1'b0}}, dsp_receiving};
   assign switch_idle = !(|busy_l1);
 
   // CLOCK ENABLES

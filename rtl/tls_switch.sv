@@ -30,7 +30,8 @@ module tls_switch
   );
 
   // Upstream link down or hot reset resets everything but the sticky error bits.
-  assign core_rst_req_n = por_rst_n && up_req_i.link_up && !up_req_i.hot_reset;
+  assign core_rst_req_n = por_rst_n && up_req_i.link_up && !up_req_i.hot_reset &&
+      (up_req_i.link_state != LINK_HOT_RESET);
 
   tls_reset_sync u_core_sync (
       .clk_i (clk_i),
@@ -90,13 +91,13 @@ module tls_switch
           data: up_req_i.rx_data
       };
   assign upsize_busy[0] = 1'b0;
-  assign tx_ready[0] = up_req_i.tx_ready;
+  assign tx_ready[0] = up_req_i.tx_ready && up_open;
   assign fc_in_valid[0] = up_req_i.fc_in_valid;
   assign fc_in_init[0] = up_req_i.fc_in_init;
   assign fc_in_type[0] = up_req_i.fc_in_type;
   assign fc_in_hdr[0] = up_req_i.fc_in_hdr;
   assign fc_in_data[0] = up_req_i.fc_in_data;
-  assign fc_out_ready[0] = up_req_i.fc_out_ready;
+  assign fc_out_ready[0] = up_req_i.fc_out_ready && fc_init_ready[0] && up_open;
   assign link_up[0] = up_req_i.link_up;
   assign link_state[0] = up_req_i.link_state;
   assign pm_accept[0] = up_req_i.pm_accept;
@@ -111,7 +112,7 @@ module tls_switch
     up_rsp_o.tx_dw_count = tx_beat[0].dw_count;
     up_rsp_o.tx_poison = tx_beat[0].err;
     up_rsp_o.tx_data = tx_beat[0].data;
-    up_rsp_o.fc_out_valid = fc_out_valid[0] && up_open;
+    up_rsp_o.fc_out_valid = fc_out_valid[0] && fc_init_ready[0] && up_open;
     up_rsp_o.fc_out_type = fc_out_type[0];
     up_rsp_o.fc_out_hdr = fc_out_hdr[0];
     up_rsp_o.fc_out_data = fc_out_data[0];
@@ -162,7 +163,7 @@ module tls_switch
         .in_ready_o    (tx_ready[P]),
         .in_beat_i     (tx_beat[P]),
         .out_valid_o   (dn_tx_valid),
-        .out_ready_i   (dn_req_i[d].tx_ready),
+        .out_ready_i   (dn_req_i[d].tx_ready && dn_open),
         .out_sop_o     (dn_tx_sop),
         .out_eop_o     (dn_tx_eop),
         .out_dw_count_o(dn_tx_dw_count),
@@ -175,7 +176,7 @@ module tls_switch
     assign fc_in_type[P] = dn_req_i[d].fc_in_type;
     assign fc_in_hdr[P] = dn_req_i[d].fc_in_hdr;
     assign fc_in_data[P] = dn_req_i[d].fc_in_data;
-    assign fc_out_ready[P] = dn_req_i[d].fc_out_ready;
+    assign fc_out_ready[P] = dn_req_i[d].fc_out_ready && fc_init_ready[P] && dn_open;
     assign link_up[P] = dn_req_i[d].link_up;
     assign link_state[P] = dn_req_i[d].link_state;
     assign pm_accept[P] = dn_req_i[d].pm_accept;
@@ -190,7 +191,7 @@ module tls_switch
       dn_rsp_o[d].tx_dw_count = dn_tx_dw_count;
       dn_rsp_o[d].tx_poison = dn_tx_poison;
       dn_rsp_o[d].tx_data = dn_tx_data;
-      dn_rsp_o[d].fc_out_valid = fc_out_valid[P] && dn_open;
+      dn_rsp_o[d].fc_out_valid = fc_out_valid[P] && fc_init_ready[P] && dn_open;
       dn_rsp_o[d].fc_out_type = fc_out_type[P];
       dn_rsp_o[d].fc_out_hdr = fc_out_hdr[P];
       dn_rsp_o[d].fc_out_data = fc_out_data[P];
@@ -202,10 +203,12 @@ module tls_switch
   end
 
   // CLOCK GATES
+  // Gated clocks run while the core is in reset, so every datapath register also sees a clock
+  // edge during reset and never starts from a state the asynchronous reset did not reach.
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_clock_gate
     tls_clock_gate u_gate (
         .clk_i    (clk_i),
-        .en_i     (dp_clk_en[p]),
+        .en_i     (dp_clk_en[p] || !core_rst_n),
         .test_en_i(test_en_i),
         .gclk_o   (dp_clk[p])
     );
