@@ -1,0 +1,567 @@
+Interface specification
+=======================
+
+Telesto-PCIe is a PCI Express Gen4 switch core with one x8 upstream port and N
+x4 downstream ports (N = 4 in the default build, 2 and 8 in test builds). It
+forwards TLPs cut-through over one virtual channel, with TC0 to TC7 all mapped
+to VC0. Every port ends at its data link layer: the core exchanges whole TLPs,
+flow-control credits and a link-power handshake with a DLL and LTSSM outside
+it. The switch appears to software as N+1 PCI-to-PCI bridges. Function 0 is
+the upstream bridge and the downstream bridges are devices 0 to N-1 on the
+upstream bridge's secondary bus.
+
+This document states everything that can be seen at the ports and in the
+registers, and it is complete enough to write a reference model from. Port 0
+is the upstream port and port p (1 to N) is the downstream port whose bridge
+is device p-1.
+
+Build parameters
+----------------
+
+The build is selected by two macros, ``TLS_NUM_DSP`` (N) and ``TLS_MPS`` (the
+largest Max_Payload_Size in bytes).
+
+=========  =======  ====================================================
+Macro      Default  Values
+=========  =======  ====================================================
+TLS_NUM_DSP  4      2, 4, 8
+TLS_MPS    256      128, 256, 512
+=========  =======  ====================================================
+
+The core runs on one clock, ``clk_i``, with a target of 533 MHz. ``rst_ni``
+is an active-low asynchronous reset. ``test_en_i`` forces every clock gate
+open and is held low in normal operation.
+
+Ports
+-----
+
+The top is ``tls_switch``. The upstream port is a pair of structs,
+``up_req_i`` (DLL to switch) and ``up_rsp_o`` (switch to DLL), and each
+downstream port d (port p = d+1) is ``dn_req_i[d]`` and ``dn_rsp_o[d]``. The
+struct types are type parameters whose defaults are ``tls_up_req_t``,
+``tls_up_rsp_t``, ``tls_dn_req_t`` and ``tls_dn_rsp_t`` in ``tls_pkg``. The
+upstream data path is 256 bits (8 dwords) and a downstream one 128 bits (4
+dwords). Otherwise the two are the same.
+
+Request struct (DLL and LTSSM to switch):
+
+==============  =====  =========================================================
+Field           Width  Meaning
+==============  =====  =========================================================
+rx_valid        1      a receive beat is offered
+rx_sop          1      first beat of a TLP
+rx_eop          1      last beat of a TLP
+rx_dw_count     4 / 3  valid dwords in this beat, 1 to 8 (upstream) or 1 to 4
+rx_err          1      on the last beat: the DLL discards this TLP and replays it
+rx_data         256/128  dword i in bits 32i+31 to 32i
+tx_ready        1      the DLL takes the transmit beat offered
+fc_in_valid     1      a flow-control value from the link partner
+fc_in_init      1      the value is an InitFC (1) or an UpdateFC (0)
+fc_in_type      2      0 posted, 1 non-posted, 2 completion
+fc_in_hdr       8      header credit value
+fc_in_data      12     data credit value
+fc_out_ready    1      the DLL takes the credit value offered
+link_up         1      the data link layer is up
+link_state      3      0 down, 1 L0, 2 L0s, 3 L1, 4 recovery, 5 hot reset
+pm_accept       1      one-cycle pulse: the power request is accepted
+pm_refuse       1      one-cycle pulse: the power request is refused
+hot_reset       1      hot reset received (upstream port only)
+==============  =====  =========================================================
+
+Response struct (switch to DLL and LTSSM):
+
+==============  =====  =========================================================
+Field           Width  Meaning
+==============  =====  =========================================================
+rx_ready        1      the switch takes the receive beat offered
+tx_valid        1      a transmit beat is offered
+tx_sop          1      first beat of a TLP
+tx_eop          1      last beat of a TLP
+tx_dw_count     4 / 3  valid dwords in this beat
+tx_poison       1      on the last beat: the DLL nullifies this TLP
+tx_data         256/128  dword i in bits 32i+31 to 32i
+fc_out_valid    1      a credit value of this port is offered
+fc_out_type     2      0 posted, 1 non-posted, 2 completion
+fc_out_hdr      8      header credits allocated (modulo 256)
+fc_out_data     12     data credits allocated (modulo 4096)
+fc_init_ready   1      the port can take InitFC values and traffic
+pm_req          2      0 none, 1 L0s, 2 L1, held until accepted or refused
+pm_exit         1      request to return the link to L0, held until L0
+hot_reset_out   1      hold the link partner in hot reset (downstream only)
+==============  =====  =========================================================
+
+Streams
+~~~~~~~
+
+The receive stream, the transmit stream and the credit stream are valid/ready
+handshakes. A beat moves in a cycle where both are high. Once valid is high,
+the sender keeps valid and the data stable until the beat moves. Both the
+receive and the transmit stream may have idle cycles anywhere, also between
+the beats of one TLP. The switch forwards cut-through, so a TLP arriving
+slower than its egress drains leaves with gaps.
+
+A TLP starts in dword 0 of a beat and occupies consecutive dwords. Every
+dword holds its four bytes in transmission order, the first byte in bits 31
+to 24, exactly as the header figures of the PCI Express Base Specification
+draw them. TLP formats follow the cocotbext-pcie package. TLP prefixes are
+not supported. A TLP with TD set carries its digest dword, which is forwarded
+and never checked.
+
+Flow control
+~~~~~~~~~~~~
+
+The switch advertises fixed credits per type. After each reset of a port,
+once ``fc_init_ready`` is high, the first three credit values it sends are
+the P, NP and Cpl InitFC values, in that order. Every later value is an
+UpdateFC carrying the current credits allocated of one type, sent when that
+value changes. Values may be coalesced, so only the last value of a type
+counts. The switch returns the credits of a TLP when the TLP has left every
+egress it was sent to or has been dropped.
+
+============  ==========================  ==========================
+Credits       Upstream port               Downstream port
+============  ==========================  ==========================
+P header      (S_up - 8) / 2              (S_dn - 8) / 2
+P data        P header x MPS / 16         P header x MPS / 16
+NP header     16                          8
+NP data       4                           4
+Cpl header    (S_up - 8) / 2              (S_dn - 8) / 2
+Cpl data      Cpl header x MPS / 16       Cpl header x MPS / 16
+============  ==========================  ==========================
+
+S_up is 16384 / MPS and S_dn is 8192 / MPS, where MPS is ``TLS_MPS``. In the
+default build this gives 28/448, 16/4 and 28/448 upstream and 12/192, 8/4 and
+12/192 downstream.
+
+A TLP that needs more credits than the switch has allocated minus those it
+has received is a receiver overflow. It is dropped and logged as a fatal error
+at that port. A TLP that ends with ``rx_err`` is discarded silently and does
+not count against the credits, because the DLL replays it.
+
+The DLL delivers the partner's InitFC values with ``fc_in_init`` set, one per
+type, after each link up, and UpdateFC values afterwards. An InitFC value of
+zero means infinite credits, for the header and data values separately. The
+switch transmits a TLP only when the partner shows enough credits of its type:
+one header credit and ceil(Length/4) data credits for a TLP with data. It
+transmits nothing of a type whose InitFC it has not received.
+
+Link power
+~~~~~~~~~~
+
+The switch requests a low-power state by driving ``pm_req`` until
+``pm_accept`` or ``pm_refuse`` pulses. After an accept the LTSSM moves
+``link_state`` to L0s or L1. The switch requests the way back by driving
+``pm_exit`` until ``link_state`` shows L0. While ``link_state`` is not L0 the
+switch starts no TLP on that port, and the DLL keeps ``tx_ready`` low.
+``link_up`` low means the data link layer is down. Power management is covered
+in its own section below.
+
+Routing
+-------
+
+Every rule below reads the bridge registers as they are when the TLP is
+decoded. B0 is the upstream bridge and Bp the bridge of downstream port p. A
+memory address hits Bp when it lies inside Bp's memory window or its 64-bit
+prefetchable window, and a window is empty when its base is above its limit.
+I/O addresses use the I/O windows.
+
+Memory, AtomicOp and I/O requests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+============================  ==============================================
+Case                          Outcome
+============================  ==============================================
+from port 0, hits Bp          to port p, if B0 and Bp have Memory Space (I/O
+                              Space) Enable set, else UR
+from port 0, hits no Bp       UR
+from port s, Bus Master off   UR
+from port s, hits peer Bp     to port p (Bp Memory Space Enable needed, else
+                              UR), or to port 0 when P2P request redirect is
+                              set at Bs
+from port s, hits Bs          UR
+from port s, inside B0's      UR
+windows, hits no Bp
+from port s, anything else    to port 0, if B0 has Bus Master Enable set, else
+                              UR
+============================  ==============================================
+
+MRdLk from port 0 is routed as a memory read and locks the egress it is sent
+to until an Unlock message from port 0 passes that egress. While locked, the
+egress sends only TLPs from port 0. MRdLk from a downstream port is UR.
+
+Configuration requests
+~~~~~~~~~~~~~~~~~~~~~~
+
+Configuration requests are accepted only at port 0. At a downstream port they
+are UR.
+
+=========================================  ==================================
+Request                                    Outcome
+=========================================  ==================================
+Type 0, function 0                         completed by the upstream bridge
+Type 0, other function                     UR
+Type 1, bus = B0 secondary, device d < N,  completed by the bridge of port
+function 0                                 d+1
+Type 1, bus = B0 secondary, other          UR
+Type 1, bus = Bp secondary, device 0       converted to Type 0, to port p
+Type 1, bus = Bp secondary, device > 0     UR
+Type 1, Bp secondary < bus <= Bp           to port p unchanged
+subordinate
+anything else                              UR
+=========================================  ==================================
+
+A Type 0 configuration write captures the upstream bridge's bus and device
+numbers from the request's target ID. Register bits 7 to 0 are the first byte
+of a configuration data dword, so they sit in bits 31 to 24 of that dword on
+the port, and First BE bit 0 enables them. A poisoned configuration write to
+the switch is not applied and gets a UR completion. A configuration write to the switch is
+applied before any later TLP from port 0 is routed.
+
+Completions and ID-routed messages
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The target bus is the requester ID's bus of a completion, or bits 31 to 24 of
+dword 2 of an ID-routed message.
+
+==========================================  =================================
+Case                                        Outcome
+==========================================  =================================
+from port 0, bus inside Bp's bus range      to port p
+from port 0, anything else                  dropped, unexpected completion
+                                            (messages: UR)
+from port s, bus inside a peer's range      to that peer, or to port 0 when
+                                            P2P completion redirect is set at
+                                            Bs and RO is clear
+from port s, target ID is a bridge of       dropped, unexpected completion
+the switch
+from port s, bus inside Bs's own range      dropped, unexpected completion
+from port s, anything else                  to port 0
+==========================================  =================================
+
+A downstream bridge whose secondary bus number is 0, or above its subordinate
+bus number, claims no bus. The IDs of the bridges are {captured bus, captured device, 0} for the upstream
+bridge and {B0 secondary bus, p-1, 0} for the bridge of port p, with the
+values in effect when the TLP is decoded, or, for a completion built by the
+switch, when it leaves. A bus range is [secondary, subordinate].
+
+Messages
+~~~~~~~~
+
+==============================  ==============================================
+Routing                         Outcome
+==============================  ==============================================
+to root complex (000)           from port s to port 0. ERR_COR, ERR_NONFATAL
+                                and ERR_FATAL are forwarded only when Bs has
+                                SERR# Enable set, and dropped silently
+                                otherwise. At port 0: dropped, UR
+by address (001)                as a memory write
+by ID (010)                     as a completion, above
+broadcast from root (011)       from port 0 to every downstream port whose
+                                link is up and that is not in reset; at a
+                                downstream port: dropped, UR
+local (100)                     Assert_INTx and Deassert_INTx from a
+                                downstream port are collected (INTx below).
+                                Other local messages are dropped silently
+gather to root (101)            PME_TO_Ack from a downstream port is
+                                collected (power management below). Anything
+                                else is dropped, UR
+110 and 111                     malformed
+==============================  ==============================================
+
+Ports that are down or in reset
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A TLP routed to a downstream port whose link is down or which is in reset is
+ended at ingress. A non-posted request gets a UR completion, a posted request
+is dropped and logged as UR, and a completion is dropped silently.
+
+Power state D3hot
+~~~~~~~~~~~~~~~~~
+
+A memory or I/O request that enters through a bridge in D3hot, or that is
+routed to a bridge in D3hot, is UR. Configuration requests and messages are
+not affected.
+
+ACS
+~~~
+
+ACS is controlled from the vendor-specific capability of each downstream
+bridge. With source validation on, a request from port s whose requester bus
+lies outside Bs's bus range is an ACS violation: a non-posted request gets a
+CA completion and a posted one is dropped. P2P request redirect and P2P
+completion redirect send peer traffic to port 0 as stated above. The switch
+does not forward redirected traffic back down by itself.
+
+Checks and error outcomes
+-------------------------
+
+The switch checks the header of every TLP. A TLP that fails a header check is
+ended at ingress and is never forwarded.
+
+===============================================  ==========================
+Check                                            Class
+===============================================  ==========================
+reserved Fmt or Type, or a TLP prefix            malformed
+payload longer than the ingress bridge's         malformed
+Max_Payload_Size
+memory request crossing a 4 KB boundary          malformed
+Length 1 with Last BE nonzero, or Length above   malformed
+1 with First BE or Last BE zero (memory)
+I/O or configuration request with Length not 1,  malformed
+TC not 0, Last BE nonzero or Attr nonzero
+message with routing 110 or 111                  malformed
+received length differs from the header          malformed
+routing outcome UR above                         unsupported request
+ACS source validation failure                    ACS violation
+completion outcome above                         unexpected completion
+credits exceeded                                 receiver overflow
+EP set in a received TLP                         poisoned TLP received
+===============================================  ==========================
+
+=====================  ======================================================
+Class                  Outcome
+=====================  ======================================================
+malformed              dropped, whatever its type, credits returned
+unsupported request    non-posted: UR completion; posted: dropped
+ACS violation          non-posted: CA completion; posted: dropped
+unexpected completion  dropped
+receiver overflow      dropped, no credits counted or returned
+poisoned TLP received  forwarded unchanged
+=====================  ======================================================
+
+Every error is logged in the AER registers of the bridge of the port that
+received the TLP and reported by message as the register section states. A
+TLP that ends with ``rx_err`` is never logged, never answered and never
+counted, even if its header failed a check, because the header may be the
+corrupted part. Logging, answering and credit return of a TLP ended at
+ingress all happen at its last beat.
+
+A TLP whose received length differs from its header, or that ends with
+``rx_err``, may already be in transmission at one or more egresses. Each such
+egress ends it with ``tx_poison`` on its last beat, and its data is
+meaningless. An egress that had not started it sends nothing.
+
+Completions built by the switch
+-------------------------------
+
+The switch completes configuration requests addressed to its own bridges and
+answers UR and CA with completions of its own. Each is sent on the port the
+request came from.
+
+==============  =============================================================
+Field           Value
+==============  =============================================================
+Fmt, Type       CplD for a successful configuration read, CplLk for an MRdLk,
+                else Cpl
+Length          1 for CplD, else 0
+TC, Attr, tag   copied from the request (10-bit tag)
+Completer ID    the addressed bridge's ID for a successful configuration
+                request, otherwise the ID of the bridge of the port that
+                received the request. The upstream bridge's ID is zero
+                until a Type 0 configuration write has been captured
+Status          SC, UR (001) or CA (100)
+BCM             0
+Byte count      memory read: Length x 4 minus the first-BE and last-BE
+                offsets (Length 1 uses First BE for both, and First BE 0
+                with Length 1 counts 1); anything else: 4
+Lower address   memory read: address bits 6 to 2 and the first-BE offset in
+                bits 1 to 0; anything else: 0
+Requester ID    copied from the request
+Data            the register value for a configuration read
+==============  =============================================================
+
+A configuration read returns the register as it was after every earlier
+configuration write from port 0 and before any later one.
+
+Ordering
+--------
+
+Ordering is kept for each pair of source port and egress port. Between
+different sources the order at an egress is free, and the egress arbiter
+chooses the source by weighted round robin with the weights in the egress
+bridge's vendor-specific capability.
+
+For TLPs from one source to one egress:
+
+=====================  ==========  ==============  ==============
+Later TLP \\ earlier    Posted      Non-posted      Completion
+=====================  ==========  ==============  ==============
+Posted                 never       may pass        may pass
+Non-posted             never (1)   free            free
+Completion             never (2)   may pass        never (3)
+=====================  ==========  ==============  ==============
+
+1. A non-posted request with IDO set may pass an earlier posted request with
+   a different requester ID.
+2. A completion with RO set may pass any earlier posted request. A completion
+   with IDO set may pass an earlier posted request whose requester ID differs
+   from the completion's completer ID.
+3. Completions keep their order among themselves, so split completions of one
+   request arrive in order.
+
+Non-posted requests between themselves stay in order in this design, and so
+do completions that may pass each other by the rules, but a model must not
+rely on it. A posted request never waits for a blocked non-posted request or
+completion, and a completion never waits for a blocked non-posted request.
+A non-posted request that has credits is not starved by a continuous stream
+of posted requests or completions, because the egress rotates over the three
+classes.
+
+A broadcast message from port 0 keeps its place among the posted requests of
+port 0 to each egress. Collected messages (INTx and PME_TO_Ack) take effect
+in order behind the posted requests of their port that went to port 0 before
+them.
+
+Interrupts
+----------
+
+Assert_INTx and Deassert_INTx from the device behind port p set and clear
+that port's virtual wire x (A to D). The wire is mapped to upstream wire
+(x + p - 1) mod 4, and the upstream wires are the OR over all ports. When an
+upstream wire changes, the switch sends Assert_INTx or Deassert_INTx for it
+from port 0, with the upstream bridge's requester ID. When a port is reset,
+its wires are released behind its earlier posted requests to port 0.
+
+Error messages
+--------------
+
+ERR_COR, ERR_NONFATAL and ERR_FATAL are sent from port 0 with the requester
+ID of the bridge that detected the error, under the reporting enables in the
+register section. Messages generated by the switch are 4-dword headers with
+TC 0, tag 0 and Length 0. Their order against forwarded TLPs is free.
+
+Power management
+----------------
+
+Each port has an ASPM machine. ASPM is enabled per port by the Link Control
+ASPM Control field of its bridge, which resets to disabled. The entry timers,
+the hysteresis and the clock gate enable are in the vendor-specific
+capability.
+
+* A port is idle for L0s when nothing is queued or being sent on its egress
+  and no credit update is owed. It is idle for L1 when in addition its ingress
+  buffer is empty and nothing is being received.
+* After L0s Entry Timer idle cycles the port requests L0s, and after L1 Entry
+  Timer idle cycles it requests L1. A refused request is retried after
+  Hysteresis cycles.
+* Port 0 requests L1 only when the upstream L1 timer has run out counting
+  from the cycle the whole switch went idle, and every downstream port is in
+  L1 or down. With the reset timer values and a partner that accepts within 4
+  cycles, port 0 requests L1 within 32 cycles of the switch going idle.
+* A TLP for a port in L0s or L1, or a credit update owed by it, makes the
+  port assert ``pm_exit`` within 12 cycles of the TLP's first beat entering
+  the switch (the exit bound). Traffic entering a downstream port also wakes
+  port 0. The TLP is held, never dropped. A
+  downstream port leaving L1 also wakes port 0.
+* A TLP that arrives while a request is outstanding is held. If the partner
+  accepts, the port enters the state and then leaves it at once.
+* PME_Turn_Off from port 0 is broadcast to every live downstream port. Each
+  such port owes a PME_TO_Ack from the cycle its copy is queued. When every
+  port that owes one has returned it, or has been reset in its place, the
+  switch sends one PME_TO_Ack from port 0. With no live downstream port it
+  sends it at once.
+* PM_PME from a downstream port is forwarded to port 0 and wakes that link.
+* A bridge in D3hot passes only configuration requests and messages, and its
+  link may enter L1 without the ASPM timers.
+
+Each port's datapath has a clock enable that is off whenever the port holds
+nothing. For measurement it is visible in the top as ``dp_clk_en[p]``.
+
+Resets
+------
+
+==========================  ============================================================
+Event                       Effect
+==========================  ============================================================
+``rst_ni`` low              everything, sticky bits included
+upstream ``link_up`` low,   the whole switch except sticky AER bits; ``hot_reset_out``
+``hot_reset`` high or       of every downstream port follows ``hot_reset``
+``link_state`` hot reset
+downstream ``link_up`` low  port reset of that port
+Secondary Bus Reset set     port reset of that port, with ``hot_reset_out`` high while
+in Bp's Bridge Control      the bit is set
+Secondary Bus Reset set     port reset of every downstream port, with ``hot_reset_out``
+in B0's Bridge Control      of each high while the bit is set
+downstream ``link_state``   port reset of that port
+is hot reset
+==========================  ============================================================
+
+The core leaves a whole-switch reset two cycles after all of its conditions
+end. During any reset of a port, ``rx_ready``, ``tx_valid`` and
+``fc_out_valid`` of that port are low.
+
+A port reset has these effects:
+
+* A TLP the port was receiving is discarded. TLPs it had received completely
+  are still forwarded.
+* A TLP the port was transmitting is abandoned, and the DLL discards it.
+* TLPs queued for the port are dropped. A non-posted request among them gets
+  a UR completion from the switch.
+* The partner's credits are forgotten, and the port waits for new InitFC
+  values.
+* The port's INTx wires are released, and a PME_TO_Ack it owes counts as
+  returned, both in order behind its earlier posted requests to port 0.
+* ``fc_init_ready`` stays low until the reset has ended and every TLP the port
+  received before it has left the switch. The port's credits then start from
+  their advertised values.
+
+The first beat a port takes after any reset is the first one offered while
+``rx_ready`` is high. The DLL may hold a beat on ``rx_valid`` across the end
+of a reset, and it is taken then.
+
+Where requests meet
+-------------------
+
+=========================================  ====================================
+Requests                                   Outcome
+=========================================  ====================================
+TLPs from several ports to one egress      weighted round robin over sources;
+                                           order between sources is free
+TLPs from one port to one egress           the ordering table above
+a configuration write to the switch and    later TLPs from port 0 see the new
+later TLPs from port 0                     value
+a configuration write and TLPs entering    a TLP whose first 256 bits are
+downstream ports                           complete at its port 16 or more
+                                           cycles after the write's last beat
+                                           sees the new value, one complete
+                                           before that beat the old value, and
+                                           one in between either
+a configuration read and write to the      performed in arrival order
+same register
+a TLP queued for an egress and a window    routed by the value at its decode
+or bus number rewrite
+a broadcast and unicast TLPs from port 0   posted order at each egress
+two egresses reading one source buffer     both complete, order between them
+                                           free
+a TLP for a port and that port's L1 entry  held; the port enters L1 if the
+                                           partner accepts and leaves it at once
+a TLP for a port and that port's reset     the reset outcome above
+PME_Turn_Off and earlier posted writes     writes first
+to one port
+a PM_PME and PME_TO_Ack from one port      the PM_PME reaches port 0 first
+generated messages and forwarded TLPs      free
+at port 0
+=========================================  ====================================
+
+Performance
+-----------
+
+Latency is counted from the cycle the first beat of a TLP is taken at its
+ingress to the first cycle its first beat is offered at its egress, with
+credits available and ``tx_ready`` high.
+
+==========================================================  ==========
+Target                                                      Figure
+==========================================================  ==========
+posted max-payload writes from port 0 spread over four      95% of the
+downstream ports, credits available                         offered beats
+uncontended cut-through latency, either direction           16 cycles
+idle ports' clock enables off, one downstream port at half  95% of
+load, after their entry timers expire                       cycles
+upstream L1 requested after the switch goes idle            32 cycles
+==========================================================  ==========
+
+Registers
+---------
+
+.. include:: registers.rst
