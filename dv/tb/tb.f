@@ -1,0 +1,6 @@
+dv/tb/tb_tls_tlp_pkg.sv
+dv/tb/tb_tls_model_pkg.sv
+dv/tb/tb_tls_agent_pkg.sv
+dv/tb/tb_tls_test_pkg.sv
+dv/tb/tb_tls_port.sv
+dv/tb/tb_tls_switch.sv

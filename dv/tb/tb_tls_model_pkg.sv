@@ -1,0 +1,1140 @@
+// Transaction-level reference model of the switch, port control blocks and scoreboard.
+package tb_tls_model_pkg;
+  import tb_tls_tlp_pkg::*;
+
+`ifndef TLS_NUM_DSP
+  `define TLS_NUM_DSP 4
+`endif
+`ifndef TLS_MPS
+  `define TLS_MPS 256
+`endif
+
+  // BUILD
+  localparam int unsigned NUM_DSP = `TLS_NUM_DSP;
+  localparam int unsigned NUM_PORTS = NUM_DSP + 1;
+  localparam int unsigned MPS_BYTES = `TLS_MPS;
+  localparam int unsigned MAX_PORTS = 9;
+  localparam int unsigned GEN_SRC = 99;  // ordering source of TLPs built by the switch
+  localparam int unsigned EXIT_BOUND = 12;  // cycles from a held TLP to pm_exit
+
+  localparam bit [15:0] SWITCH_VENDOR = 16'h1d0f;
+  localparam bit [15:0] SWITCH_DEVICE = 16'h7e50;
+  localparam bit [7:0] SWITCH_REVISION = 8'h01;
+
+  localparam int unsigned LINK_DOWN = 0;
+  localparam int unsigned LINK_L0 = 1;
+  localparam int unsigned LINK_L0S = 2;
+  localparam int unsigned LINK_L1 = 3;
+  localparam int unsigned LINK_RECOVERY = 4;
+  localparam int unsigned LINK_HOT_RESET = 5;
+
+  typedef enum int {
+    E_NONE = 0,
+    E_MALFORMED,
+    E_UR,
+    E_ACS,
+    E_OVERFLOW,
+    E_UNEXPECTED,
+    E_POISONED,
+    E_CA
+  } tb_err_e;
+
+  longint unsigned cycle;  // core clock cycles since time 0
+
+  function automatic int unsigned rand_range(int unsigned low, int unsigned high);
+    if (high <= low) return low;
+    return $urandom_range(high, low);
+  endfunction
+
+  function automatic bit chance(int unsigned percent);
+    return ($urandom_range(99, 0) < percent);
+  endfunction
+
+  // ADVERTISED CREDITS
+  // Computed from the flow-control table of the interface specification.
+  function automatic int unsigned spec_credit(int unsigned port, int unsigned cls, bit data);
+    int unsigned slots = ((port == 0) ? 16384 : 8192) / MPS_BYTES;
+    int unsigned share = (slots - 8) / 2;
+    if (cls == 1) return data ? 4 : ((port == 0) ? 16 : 8);
+    return data ? share * MPS_BYTES / 16 : share;
+  endfunction
+
+  // PORT CONTROL
+  // Knobs set by tests and state published by the link BFM of one port.
+  class tb_port_ctl;
+    int unsigned index;
+    int unsigned lanes;
+    tb_tlp send_q[$];
+
+    // stimulus knobs
+    int unsigned idle_pct;
+    int unsigned err_pct;
+    int unsigned ready_pct;
+    int unsigned fc_ready_pct;
+    bit partner_infinite;
+    int unsigned partner_hdr[3];
+    int unsigned partner_data[3];
+    int unsigned return_delay_max;  // cycles before a received TLP returns its credits
+    bit return_hold;  // keep every received TLP's credits
+    bit np_hold;  // keep non-posted credits only
+    int unsigned pm_accept_pct;
+    int unsigned pm_delay_max;
+    int unsigned exit_delay_max;
+    bit link_enable;
+    bit eager;  // offer the next TLP at once, held across the end of a reset
+    bit hot_reset_drive;
+
+    // published state
+    bit link_up;
+    int unsigned link_state;
+    bit fc_init_ready;
+    bit in_reset;
+    bit rx_busy;  // a TLP is being sent into the switch
+    bit pm_exit;
+    int unsigned pm_req;
+    longint unsigned rest_cycle;  // last cycle the link was in L1 or down
+
+    // credits of the switch at this port
+    int unsigned sw_values_seen;
+    bit sw_init[3];
+    int unsigned sw_init_hdr[3];
+    int unsigned sw_init_data[3];
+    int unsigned sw_alloc_hdr[3];
+    int unsigned sw_alloc_data[3];
+    int unsigned sw_cons_hdr[3];
+    int unsigned sw_cons_data[3];
+
+    // statistics
+    longint unsigned rx_offered;
+    longint unsigned rx_taken;
+    longint unsigned tlps_in;
+    longint unsigned tlps_out;
+    longint unsigned errs_injected;
+    longint unsigned poisoned_out;
+    longint unsigned credit_wait;
+    longint unsigned l1_entries;
+    longint unsigned l0s_entries;
+    longint unsigned refusals;
+
+    function new(int unsigned port);
+      index = port;
+      lanes = (port == 0) ? 8 : 4;
+      idle_pct = 0;
+      err_pct = 0;
+      ready_pct = 100;
+      fc_ready_pct = 100;
+      partner_infinite = 1;
+      for (int c = 0; c < 3; c++) begin
+        partner_hdr[c]  = 0;
+        partner_data[c] = 0;
+      end
+      return_delay_max = 0;
+      return_hold = 0;
+      np_hold = 0;
+      pm_accept_pct = 100;
+      pm_delay_max = 2;
+      exit_delay_max = 4;
+      link_enable = 1;
+      eager = 0;
+      hot_reset_drive = 0;
+      link_up = 0;
+      link_state = LINK_DOWN;
+      fc_init_ready = 0;
+      in_reset = 1;
+      rx_busy = 0;
+      pm_exit = 0;
+      pm_req = 0;
+      rest_cycle = 0;
+      clear_switch_credits();
+      rx_offered = 0;
+      rx_taken = 0;
+      tlps_in = 0;
+      tlps_out = 0;
+      errs_injected = 0;
+      poisoned_out = 0;
+      credit_wait = 0;
+      l1_entries = 0;
+      l0s_entries = 0;
+      refusals = 0;
+    endfunction
+
+    function void clear_switch_credits();
+      sw_values_seen = 0;
+      for (int c = 0; c < 3; c++) begin
+        sw_init[c] = 0;
+        sw_init_hdr[c] = 0;
+        sw_init_data[c] = 0;
+        sw_alloc_hdr[c] = 0;
+        sw_alloc_data[c] = 0;
+        sw_cons_hdr[c] = 0;
+        sw_cons_data[c] = 0;
+      end
+    endfunction
+
+    // Finite partner credits for every type
+    function void set_partner_credits(int unsigned ph, int unsigned pd, int unsigned nph,
+                                      int unsigned npd, int unsigned cplh, int unsigned cpld);
+      partner_infinite = 0;
+      partner_hdr[0]   = ph;
+      partner_data[0]  = pd;
+      partner_hdr[1]   = nph;
+      partner_data[1]  = npd;
+      partner_hdr[2]   = cplh;
+      partner_data[2]  = cpld;
+    endfunction
+
+    function void send(tb_tlp t);
+      t.src = index;
+      send_q.push_back(t);
+    endfunction
+
+    function bit idle();
+      return (send_q.size() == 0) && !rx_busy;
+    endfunction
+  endclass
+
+  // BRIDGE REGISTERS
+  // Mirror of one bridge's configuration space, laid out as the register section states.
+  class tb_bridge;
+    int unsigned port;
+    bit up;
+    bit [31:0] regs[int];
+    bit [7:0] captured_bus;
+    bit [4:0] captured_dev;
+    bit log_dw3_unknown;  // a TLP shorter than four dwords leaves the wire content there
+
+    function new(int unsigned p);
+      port = p;
+      up   = (p == 0);
+      reset(1);
+    endfunction
+
+    function bit sticky(int r);
+      return (r >= 65 && r <= 74);
+    endfunction
+
+    // Reset values of every listed dword
+    function bit [31:0] reset_value(int r);
+      case (r)
+        0: return {SWITCH_DEVICE, SWITCH_VENDOR};
+        1: return 32'h0010_0000;
+        2: return {24'h060400, SWITCH_REVISION};
+        3: return 32'h0001_0000;
+        7: return 32'h0000_0101;
+        9: return 32'h0001_0001;
+        13: return 32'h0000_0040;
+        16: return 32'h0003_4801;
+        17: return 32'h0000_0008;
+        18: return up ? 32'h0052_8410 : 32'h0062_8410;
+        19: return 32'h0000_8020 | $clog2(MPS_BYTES / 128);
+        20: return 32'h0000_2810;
+        21: return up ? 32'h0041_3c84 : {port[7:0], 24'h51_3c44};
+        29: return 32'h0000_001e;
+        30: return 32'h0000_0004;
+        33: return 32'h0080_0005;
+        64: return 32'h1402_0001;
+        67: return 32'h0006_0000;
+        69: return 32'h0000_2000;
+        80: return 32'h0001_000b;
+        81: return 32'h0241_0001;
+        82: return 32'h0110_0c08;
+        83: return weight_reset(0);
+        84: return weight_reset(1);
+        86: return credit_word(0);
+        87: return credit_word(1);
+        88: return credit_word(2);
+        default: return 32'h0;
+      endcase
+    endfunction
+
+    function bit [31:0] credit_word(int unsigned cls);
+      bit [31:0] hdr = spec_credit(port, cls, 0);
+      bit [31:0] data = spec_credit(port, cls, 1);
+      return {12'h0, data[11:0], hdr[7:0]};
+    endfunction
+
+    // Weight nibbles of the implemented sources 0 to N
+    function bit [31:0] weight_mask(int unsigned high_word);
+      bit [31:0] m = '0;
+      for (int s = 0; s < NUM_PORTS; s++) begin
+        if (high_word == 0 && s < 8) m[4*s+:4] = 4'hf;
+        if (high_word == 1 && s == 8) m[3:0] = 4'hf;
+      end
+      return m;
+    endfunction
+
+    function bit [31:0] weight_reset(int unsigned high_word);
+      bit [31:0] m = weight_mask(high_word);
+      return m & 32'h1111_1111;
+    endfunction
+
+    function bit [31:0] rw_mask(int r);
+      case (r)
+        1: return 32'h0000_0547;
+        3: return 32'h0000_00ff;
+        6: return 32'h00ff_ffff;
+        7: return 32'h0000_f0f0;
+        8: return 32'hfff0_fff0;
+        9: return 32'hfff0_fff0;
+        10, 11, 12: return 32'hffff_ffff;
+        15: return 32'h0043_00ff;
+        17: return 32'h0000_0103;
+        20: return 32'h0000_79ff;
+        22: return 32'h0000_00c3;
+        30: return 32'h0000_000f;
+        33: return 32'h0071_0000;
+        34: return 32'hffff_fffc;
+        35: return 32'hffff_ffff;
+        36: return 32'h0000_ffff;
+        66, 67: return 32'h0037_9000;
+        69: return 32'h0000_2000;
+        82: return 32'h01ff_ffff;
+        83: return weight_mask(0);
+        84: return weight_mask(1);
+        85: return 32'h0000_0007;
+        default: return 32'h0;
+      endcase
+    endfunction
+
+    function bit [31:0] rw1c_mask(int r);
+      case (r)
+        1: return 32'hc900_0000;
+        7: return 32'h8900_0000;
+        20: return 32'h000f_0000;
+        65: return 32'h0037_9000;
+        68: return 32'h0000_2000;
+        default: return 32'h0;
+      endcase
+    endfunction
+
+    function void reset(bit with_sticky);
+      bit [31:0] keep[int];
+      for (int r = 65; r <= 74; r++) if (regs.exists(r)) keep[r] = regs[r];
+      if (with_sticky) log_dw3_unknown = 0;
+      regs.delete();
+      for (int r = 0; r < 96; r++) regs[r] = reset_value(r);
+      if (!with_sticky) foreach (keep[r]) regs[r] = keep[r];
+    endfunction
+
+    function void reset_non_sticky();
+      reset(0);
+    endfunction
+
+    function void write(int r, bit [3:0] be, bit [31:0] data);
+      bit [31:0] byte_mask;
+      bit [31:0] rw;
+      bit [31:0] w1c;
+      bit [ 1:0] old_state;
+      if (!regs.exists(r)) return;
+      for (int i = 0; i < 4; i++) byte_mask[8*i+:8] = be[i] ? 8'hff : 8'h00;
+      rw = rw_mask(r) & byte_mask;
+      w1c = rw1c_mask(r) & byte_mask;
+      old_state = regs[r][1:0];
+      regs[r] = (regs[r] & ~rw) | (data & rw);
+      regs[r] = regs[r] & ~(data & w1c);
+      if (r == 17 && be[0] && (data[1:0] == 2'b01 || data[1:0] == 2'b10)) regs[r][1:0] = old_state;
+    endfunction
+
+    // DECODED FIELDS
+    function bit io_en();
+      return regs[1][0];
+    endfunction
+    function bit mem_en();
+      return regs[1][1];
+    endfunction
+    function bit bus_master();
+      return regs[1][2];
+    endfunction
+    function bit serr_en();
+      return regs[1][8];
+    endfunction
+    function bit [7:0] pri_bus();
+      return regs[6][7:0];
+    endfunction
+    function bit [7:0] sec_bus();
+      return regs[6][15:8];
+    endfunction
+    function bit [7:0] sub_bus();
+      return regs[6][23:16];
+    endfunction
+    function bit [63:0] mem_base();
+      return {32'h0, regs[8][15:4], 20'h00000};
+    endfunction
+    function bit [63:0] mem_limit();
+      return {32'h0, regs[8][31:20], 20'hfffff};
+    endfunction
+    function bit [63:0] pref_base();
+      return {regs[10], regs[9][15:4], 20'h00000};
+    endfunction
+    function bit [63:0] pref_limit();
+      return {regs[11], regs[9][31:20], 20'hfffff};
+    endfunction
+    function bit [63:0] io_base();
+      return {32'h0, regs[12][15:0], regs[7][7:4], 12'h000};
+    endfunction
+    function bit [63:0] io_limit();
+      return {32'h0, regs[12][31:16], regs[7][15:12], 12'hfff};
+    endfunction
+    function bit sbr();
+      return regs[15][22];
+    endfunction
+    function int unsigned mps();
+      return 128 << regs[20][7:5];
+    endfunction
+    function bit [1:0] aspm();
+      return regs[22][1:0];
+    endfunction
+    function bit d3hot();
+      return regs[17][1:0] == 2'b11;
+    endfunction
+    function bit acs_src_valid();
+      return regs[85][0];
+    endfunction
+    function bit acs_req_redirect();
+      return regs[85][1];
+    endfunction
+    function bit acs_cpl_redirect();
+      return regs[85][2];
+    endfunction
+
+    function bit mem_hit(bit [63:0] addr);
+      return (addr >= mem_base() && addr <= mem_limit()) ||
+          (addr >= pref_base() && addr <= pref_limit());
+    endfunction
+
+    function bit io_hit(bit [63:0] addr);
+      return addr >= io_base() && addr <= io_limit();
+    endfunction
+
+    // A secondary bus of zero marks a bridge that enumeration has not reached yet.
+    function bit bus_in_range(bit [7:0] bus);
+      return sec_bus() != 0 && bus >= sec_bus() && bus <= sub_bus();
+    endfunction
+  endclass
+
+  // EXPECTED TLP
+  class tb_expect;
+    tb_tlp tlp;
+    bit [31:0] mask[$];  // per dword, empty for an exact compare
+    int unsigned src;  // ordering source, GEN_SRC for free order
+    int unsigned egress;
+    tb_cls_e cls;
+    bit ro;
+    bit ido;
+    bit [15:0] order_id;  // requester ID, or completer ID of a completion
+    bit behind_only;  // collected message: later TLPs of its source may pass it
+    bit optional;  // may be lost to a reset
+    longint unsigned sop_cycle;
+    longint unsigned eop_cycle;
+  endclass
+
+  // REFERENCE MODEL AND SCOREBOARD
+  class tb_model;
+    tb_bridge bridge[MAX_PORTS];
+    tb_port_ctl port[MAX_PORTS];
+    tb_expect pend[MAX_PORTS][$];
+    bit intx_port[MAX_PORTS][4];
+    bit intx_up[4];
+    bit ack_owed[MAX_PORTS];
+    bit ack_pending;
+    int unsigned drops[tb_err_e];
+    longint unsigned matched;
+    longint unsigned generated;
+    longint unsigned lat_count;
+    longint unsigned lat_sum;
+    longint unsigned lat_max;
+    longint unsigned lat_min;
+    longint unsigned lat_over;  // uncontended samples above the target
+    int unsigned lat_limit;  // fail on a sample above this, zero to only report
+    bit verbose;
+    bit dry;  // record outcomes only, for the decode-window check
+    string dry_outcome;
+    // Register state before the most recent write that routing sees, for downstream decode.
+    tb_bridge shadow[MAX_PORTS];
+    longint unsigned last_write_cycle;
+
+    function new();
+      for (int p = 0; p < MAX_PORTS; p++) begin
+        bridge[p] = new(p);
+        shadow[p] = new(p);
+        port[p] = new(p);
+        ack_owed[p] = 0;
+        for (int x = 0; x < 4; x++) intx_port[p][x] = 0;
+      end
+      for (int x = 0; x < 4; x++) intx_up[x] = 0;
+      ack_pending = 0;
+      matched = 0;
+      generated = 0;
+      lat_count = 0;
+      lat_sum = 0;
+      lat_max = 0;
+      lat_min = 64'hffff_ffff;
+      lat_over = 0;
+      lat_limit = 0;
+      verbose = 0;
+      dry = 0;
+      dry_outcome = "";
+      last_write_cycle = 0;
+    endfunction
+
+    // IDS
+    function bit [15:0] up_id();
+      return {bridge[0].pri_bus(), bridge[0].captured_dev, 3'b000};
+    endfunction
+
+    function bit [15:0] bridge_id(int unsigned p);
+      if (p == 0) return up_id();
+      return {bridge[0].sec_bus(), 5'(p - 1), 3'b000};
+    endfunction
+
+    function bit is_bridge_id(bit [15:0] id);
+      for (int p = 0; p < NUM_PORTS; p++) if (bridge_id(p) == id) return 1;
+      return 0;
+    endfunction
+
+    // Downstream port whose link is up and that is not in reset
+    function bit port_live(int unsigned p);
+      if (p == 0) return 1;
+      return port[p].link_up && !port[p].in_reset && !bridge[p].sbr();
+    endfunction
+
+    // WHOLE-SWITCH RESET
+    function void reset_switch(bit with_sticky);
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        bridge[p].reset(with_sticky);
+        bridge[p].captured_bus = 0;
+        bridge[p].captured_dev = 0;
+        shadow[p].reset(with_sticky);
+        ack_owed[p] = 0;
+        for (int x = 0; x < 4; x++) intx_port[p][x] = 0;
+        foreach (pend[p][i]) pend[p][i].optional = 1;
+      end
+      for (int x = 0; x < 4; x++) intx_up[x] = 0;
+      ack_pending = 0;
+    endfunction
+
+    // CONFIGURATION ACCESS TO THE SWITCH
+    function bit [31:0] cfg_read(int unsigned p, int r, output bit [31:0] mask);
+      bit [31:0] value = bridge[p].regs.exists(r) ? bridge[p].regs[r] : 32'h0;
+      mask = 32'hffff_ffff;
+      if (r == 74 && bridge[p].log_dw3_unknown) mask = 32'h0;
+      if (r == 22) begin
+        bit up_now = port[p].link_up;
+        value[19:16] = up_now ? 4'h4 : 4'h0;
+        value[25:20] = up_now ? ((p == 0) ? 6'd8 : 6'd4) : 6'd0;
+        value[29] = (p != 0) && up_now;
+        mask[27] = 1'b0;
+      end
+      return value;
+    endfunction
+
+    function void cfg_write(int unsigned p, int r, bit [3:0] be, bit [31:0] data);
+      if (dry || (p != 0 && bridge[0].sbr())) return;
+      if (cycle >= last_write_cycle + 16)
+        for (int q = 0; q < NUM_PORTS; q++) shadow[q].regs = bridge[q].regs;
+      last_write_cycle = cycle;
+      bridge[p].write(r, be, data);
+      if (p == 0 && bridge[0].sbr())
+        for (int q = 1; q < NUM_PORTS; q++) bridge[q].reset_non_sticky();
+    endfunction
+
+    // ERROR LOGGING
+    function int unsigned err_bit(tb_err_e code);
+      case (code)
+        E_POISONED: return 12;
+        E_CA: return 15;
+        E_UNEXPECTED: return 16;
+        E_OVERFLOW: return 17;
+        E_MALFORMED: return 18;
+        E_UR: return 20;
+        default: return 21;
+      endcase
+    endfunction
+
+    function void log_error(int unsigned p, tb_err_e code, tb_tlp t);
+      tb_bridge b = bridge[p];
+      int unsigned n = err_bit(code);
+      bit [31:0] status_before = b.regs[65];
+      bit severity = b.regs[67][n];
+      bit masked = b.regs[66][n];
+      bit [4:0] first_ptr = b.regs[70][4:0];
+      tb_kind_e k = t.kind();
+      bit nonposted = !(k inside {K_MWR, K_MSG, K_MSGD});
+      bit advisory;
+      bit serr;
+      bit send_nonfatal;
+      bit send_fatal;
+      int unsigned status_reg = (p == 0) ? 1 : 7;
+      bit parity_resp = (p == 0) ? b.regs[1][6] : b.regs[15][16];
+      if (dry) begin
+        dry_outcome = {dry_outcome, $sformatf(" log%0d:%s", p, code.name())};
+        return;
+      end
+      drops[code]++;
+      b.regs[65][n] = 1'b1;
+      advisory = !severity && (code inside {E_UNEXPECTED, E_POISONED} ||
+                               (code inside {E_UR, E_CA} && nonposted));
+      if (advisory) b.regs[20][16] = 1'b1;
+      else if (severity) b.regs[20][18] = 1'b1;
+      else b.regs[20][17] = 1'b1;
+      if (code == E_UR) b.regs[20][19] = 1'b1;
+      if (advisory) b.regs[68][13] = 1'b1;
+      if (!masked && !status_before[first_ptr]) begin
+        b.regs[70][4:0] = 5'(n);
+        for (int i = 0; i < 4; i++) b.regs[71+i] = (i < t.dw.size()) ? t.dw[i] : 32'h0;
+        b.log_dw3_unknown = (t.dw.size() < 4);
+      end
+      if (code == E_POISONED) begin
+        b.regs[status_reg][31] = 1'b1;
+        if (parity_resp) b.regs[status_reg][24] = 1'b1;
+      end
+      if (code == E_CA) b.regs[status_reg][27] = 1'b1;
+
+      // error messages
+      serr = b.regs[1][8];
+      if (advisory && !b.regs[69][13] && b.regs[20][0]) gen_err_msg(p, CODE_ERR_COR);
+      send_nonfatal = !advisory && !severity && !masked && (b.regs[20][1] || serr) &&
+          (code != E_UR || b.regs[20][3]);
+      send_fatal = severity && !masked && (b.regs[20][2] || serr) && (code != E_UR || b.regs[20][3]);
+      if (send_nonfatal) gen_err_msg(p, CODE_ERR_NONFATAL);
+      if (send_fatal) gen_err_msg(p, CODE_ERR_FATAL);
+      if ((send_nonfatal || send_fatal) && serr) b.regs[1][30] = 1'b1;
+      if (verbose)
+        $display("[%0d] model: port %0d logs %s for %s", cycle, p, code.name(), t.describe());
+    endfunction
+
+    function void gen_err_msg(int unsigned p, bit [7:0] code);
+      tb_tlp m = make_msg(ROUTE_RC, code, bridge_id(p));
+      void'(expect_tlp(m, 0, GEN_SRC, null, 0));
+    endfunction
+
+    // PREDICTIONS
+    function tb_expect expect_tlp(tb_tlp t, int unsigned egress, int unsigned src, tb_tlp origin,
+                                  bit behind_only);
+      tb_expect e = new();
+      if (dry) begin
+        dry_outcome = {dry_outcome, $sformatf(" to%0d:%s", egress, t.describe())};
+        e.tlp = t;
+        return e;
+      end
+      e.tlp = t;
+      e.egress = egress;
+      e.src = src;
+      e.cls = t.cls();
+      e.ro = t.ro();
+      e.ido = t.ido();
+      e.order_id = t.is_cpl() ? t.completer_id() : t.requester_id();
+      e.behind_only = behind_only;
+      e.optional = 0;
+      e.sop_cycle = (origin != null) ? origin.sop_cycle : cycle;
+      e.eop_cycle = cycle;
+      if (src == GEN_SRC || behind_only) generated++;
+      pend[egress].push_back(e);
+      if (verbose) $display("[%0d] model: expect at port %0d: %s", cycle, egress, t.describe());
+      return e;
+    endfunction
+
+    // Completion built by the switch for a request received at port p
+    function tb_tlp switch_cpl(tb_tlp req, int unsigned p, bit [2:0] status_bits, bit with_data,
+                               bit [31:0] value, int completer = -1);
+      int unsigned count = 4;
+      bit [6:0] lower = 0;
+      bit [31:0] payload[$];
+      tb_tlp c;
+      tb_kind_e k = req.kind();
+      if (k inside {K_MRD, K_MRDLK}) begin
+        int unsigned len = req.length();
+        bit [63:0] addr = req.address();
+        if (len == 1) begin
+          count = (req.first_be() == 0) ? 1 :
+              4 - be_lead(req.first_be()) - be_trail(req.first_be());
+        end else begin
+          count = len * 4 - be_lead(req.first_be()) - be_trail(req.last_be());
+        end
+        lower = {addr[6:2], 2'(be_lead(req.first_be()))};
+      end
+      if (with_data) payload.push_back(value);
+      c = make_cpl(
+          status_bits,
+          bridge_id(
+              (completer < 0) ? p : completer
+          ),
+          req.requester_id(),
+          req.tag(),
+          count,
+          lower,
+          payload
+      );
+      c.set_tc(req.tc());
+      c.set_attr(req.dw[0][13], req.dw[0][12], req.dw[0][18]);
+      return c;
+    endfunction
+
+    function void answer(tb_tlp req, int unsigned p, tb_err_e code);
+      log_error(p, code, req);
+      if (req.cls() == TB_NP) begin
+        tb_tlp c = switch_cpl(req, p, (code == E_CA) ? STATUS_CA : STATUS_UR, 0, 0);
+        void'(expect_tlp(c, p, GEN_SRC, req, 0));
+      end
+    endfunction
+
+    function void forward(tb_tlp t, int unsigned egress);
+      tb_tlp copy = t.copy();
+      if (egress != 0 && !port_live(egress)) begin
+        if (t.cls() == TB_NP) answer(t, t.src, E_UR);
+        else if (t.cls() == TB_P) log_error(t.src, E_UR, t);
+        else drops[E_NONE]++;
+        return;
+      end
+      void'(expect_tlp(copy, egress, t.src, t, 0));
+    endfunction
+
+    function bit malformed(tb_tlp t, int unsigned s);
+      tb_kind_e k = t.kind();
+      if (k == K_RESERVED) return 1;
+      if (t.dw.size() != t.wire_dws()) return 1;
+      if (t.has_data() && t.payload_dws() * 4 > bridge[s].mps()) return 1;
+      if (k inside {K_MRD, K_MRDLK, K_MWR}) begin
+        bit [63:0] addr = t.address();
+        if (addr[11:0] + t.length() * 4 > 4096) return 1;
+        if (t.length() == 1 && t.last_be() != 0) return 1;
+        if (t.length() > 1 && (t.first_be() == 0 || t.last_be() == 0)) return 1;
+      end
+      if (t.is_io() || t.is_cfg()) begin
+        if (t.length_field() != 1 || t.tc() != 0 || t.last_be() != 0 || t.attr() != 0) return 1;
+      end
+      if (t.is_msg() && t.msg_route() inside {3'b110, 3'b111}) return 1;
+      return 0;
+    endfunction
+
+    // Downstream port whose windows hold the address, zero for none
+    function int unsigned window_port(tb_tlp t, int unsigned skip);
+      bit [63:0] addr = t.address();
+      for (int p = 1; p < NUM_PORTS; p++) begin
+        if (p == skip) continue;
+        if (t.is_io() ? bridge[p].io_hit(addr) : bridge[p].mem_hit(addr)) return p;
+      end
+      return 0;
+    endfunction
+
+    function bit space_en(tb_tlp t, int unsigned p);
+      return t.is_io() ? bridge[p].io_en() : bridge[p].mem_en();
+    endfunction
+
+    function void route_address(tb_tlp t);
+      int unsigned s = t.src;
+      int unsigned p;
+      if (s == 0) begin
+        p = window_port(t, 0);
+        if (p == 0 || !space_en(t, 0) || !space_en(t, p) || bridge[0].d3hot() || bridge[p].d3hot())
+          answer(t, 0, E_UR);
+        else forward(t, p);
+        return;
+      end
+      if (t.kind() == K_MRDLK) begin
+        answer(t, s, E_UR);
+        return;
+      end
+      if (bridge[s].acs_src_valid() && !bridge[s].bus_in_range(t.requester_id() >> 8)) begin
+        answer(t, s, E_ACS);
+        return;
+      end
+      if (!bridge[s].bus_master() || bridge[s].d3hot()) begin
+        answer(t, s, E_UR);
+        return;
+      end
+      p = window_port(t, s);
+      if (p != 0) begin
+        if (bridge[s].acs_req_redirect()) begin
+          if (bridge[0].d3hot()) answer(t, s, E_UR);
+          else forward(t, 0);
+        end else if (!space_en(t, p) || bridge[p].d3hot()) answer(t, s, E_UR);
+        else forward(t, p);
+        return;
+      end
+      if (t.is_io() ? bridge[s].io_hit(t.address()) : bridge[s].mem_hit(t.address())) begin
+        answer(t, s, E_UR);
+        return;
+      end
+      if (t.is_io() ? bridge[0].io_hit(t.address()) : bridge[0].mem_hit(t.address())) begin
+        answer(t, s, E_UR);
+        return;
+      end
+      if (!bridge[0].bus_master() || bridge[0].d3hot()) answer(t, s, E_UR);
+      else forward(t, 0);
+    endfunction
+
+    function void route_cfg(tb_tlp t);
+      bit [15:0] target = t.cfg_target();
+      bit [7:0] bus = target[15:8];
+      bit [4:0] dev = target[7:3];
+      bit [2:0] fn = target[2:0];
+      bit write = (t.kind() inside {K_CFGWR0, K_CFGWR1});
+      int unsigned r = t.cfg_reg();
+      if (t.src != 0) begin
+        answer(t, t.src, E_UR);
+        return;
+      end
+      if (t.kind() inside {K_CFGRD0, K_CFGWR0}) begin
+        if (fn != 0) answer(t, 0, E_UR);
+        else begin
+          if (write) begin
+            bridge[0].captured_bus = bus;
+            bridge[0].captured_dev = dev;
+          end
+          complete_cfg(t, 0, write, r);
+        end
+        return;
+      end
+      if (bus == bridge[0].sec_bus()) begin
+        if (dev < NUM_DSP && fn == 0) complete_cfg(t, dev + 1, write, r);
+        else answer(t, 0, E_UR);
+        return;
+      end
+      for (int p = 1; p < NUM_PORTS; p++) begin
+        if (bridge[p].sec_bus() != 0 && bus == bridge[p].sec_bus()) begin
+          if (dev == 0) begin
+            tb_tlp conv = t.copy();
+            conv.dw[0][24] = 1'b0;
+            if (!port_live(p)) answer(t, 0, E_UR);
+            else void'(expect_tlp(conv, p, 0, t, 0));
+          end else answer(t, 0, E_UR);
+          return;
+        end
+      end
+      for (int p = 1; p < NUM_PORTS; p++) begin
+        if (bus > bridge[p].sec_bus() && bus <= bridge[p].sub_bus()) begin
+          forward(t, p);
+          return;
+        end
+      end
+      answer(t, 0, E_UR);
+    endfunction
+
+    function void complete_cfg(tb_tlp t, int unsigned func, bit write, int unsigned r);
+      tb_tlp c;
+      tb_expect e;
+      bit [31:0] mask;
+      bit [31:0] value;
+      if (write) begin
+        cfg_write(func, r, t.first_be(), byte_swap(t.data(0)));
+        c = switch_cpl(t, 0, STATUS_SC, 0, 0, func);
+        void'(expect_tlp(c, 0, GEN_SRC, t, 0));
+      end else begin
+        value = cfg_read(func, r, mask);
+        c = switch_cpl(t, 0, STATUS_SC, 1, byte_swap(value), func);
+        e = expect_tlp(c, 0, GEN_SRC, t, 0);
+        for (int i = 0; i < 3; i++) e.mask.push_back(32'hffff_ffff);
+        e.mask.push_back(byte_swap(mask));
+      end
+    endfunction
+
+    // Completions and ID-routed messages
+    function void route_id(tb_tlp t);
+      int unsigned s = t.src;
+      bit [15:0] target = t.is_cpl() ? t.requester_id() : t.dw[2][31:16];
+      bit [7:0] bus = target[15:8];
+      tb_err_e miss = t.is_cpl() ? E_UNEXPECTED : E_UR;
+      if (s == 0) begin
+        for (int p = 1; p < NUM_PORTS; p++) begin
+          if (bridge[p].bus_in_range(bus)) begin
+            forward(t, p);
+            return;
+          end
+        end
+        log_error(0, miss, t);
+        return;
+      end
+      for (int p = 1; p < NUM_PORTS; p++) begin
+        if (p != s && bridge[p].bus_in_range(bus)) begin
+          if (bridge[s].acs_cpl_redirect() && !t.ro()) forward(t, 0);
+          else forward(t, p);
+          return;
+        end
+      end
+      if (is_bridge_id(target) || bridge[s].bus_in_range(bus)) begin
+        log_error(s, t.is_cpl() ? E_UNEXPECTED : E_UNEXPECTED, t);
+        return;
+      end
+      forward(t, 0);
+    endfunction
+
+    function void route_msg(tb_tlp t);
+      int unsigned s = t.src;
+      bit [7:0] code = t.msg_code();
+      case (t.msg_route())
+        ROUTE_RC: begin
+          if (s == 0) log_error(0, E_UR, t);
+          else if (code inside {CODE_ERR_COR, CODE_ERR_NONFATAL, CODE_ERR_FATAL} &&
+                   !bridge[s].serr_en())
+            drops[E_NONE]++;
+          else forward(t, 0);
+        end
+        ROUTE_ADDR: route_address(t);
+        ROUTE_ID: route_id(t);
+        ROUTE_BCAST: begin
+          if (s != 0) log_error(s, E_UR, t);
+          else begin
+            bit any = 0;
+            for (int p = 1; p < NUM_PORTS; p++) begin
+              if (port_live(p)) begin
+                void'(expect_tlp(t.copy(), p, 0, t, 0));
+                if (code == CODE_PME_TURN_OFF) begin
+                  ack_owed[p] = 1;
+                  any = 1;
+                end
+              end
+            end
+            if (code == CODE_PME_TURN_OFF) begin
+              ack_pending = 1;
+              if (!any) send_ack(GEN_SRC);
+            end
+          end
+        end
+        ROUTE_LOCAL: begin
+          if (dry) dry_outcome = {dry_outcome, " local"};
+          else if (s != 0 && code >= CODE_ASSERT_INTA && code <= CODE_DEASSERT_INTA + 3) begin
+            intx_port[s][code[1:0]] = (code < CODE_DEASSERT_INTA);
+            update_intx(s);
+          end else drops[E_NONE]++;
+        end
+        ROUTE_GATHER: begin
+          if (dry) dry_outcome = {dry_outcome, " gather"};
+          else if (s != 0 && code == CODE_PME_TO_ACK) begin
+            if (ack_owed[s]) begin
+              ack_owed[s] = 0;
+              check_acks(s);
+            end
+          end else log_error(s, E_UR, t);
+        end
+        default: log_error(s, E_MALFORMED, t);
+      endcase
+    endfunction
+
+    function void check_acks(int unsigned s);
+      if (!ack_pending) return;
+      for (int p = 1; p < NUM_PORTS; p++) if (ack_owed[p]) return;
+      send_ack(s);
+    endfunction
+
+    function void send_ack(int unsigned s);
+      tb_tlp m = make_msg(ROUTE_GATHER, CODE_PME_TO_ACK, up_id());
+      ack_pending = 0;
+      void'(expect_tlp(m, 0, s, null, s != GEN_SRC));
+    endfunction
+
+    // Upstream virtual wires, OR over ports with the swizzle of the interrupts section
+    function void update_intx(int unsigned s);
+      for (int u = 0; u < 4; u++) begin
+        bit level = 0;
+        for (int p = 1; p < NUM_PORTS; p++)
+        for (int x = 0; x < 4; x++) if (intx_port[p][x] && ((x + p - 1) % 4) == u) level = 1;
+        if (level != intx_up[u]) begin
+          tb_tlp m = make_msg(
+              ROUTE_LOCAL, level ? (CODE_ASSERT_INTA + u) : (CODE_DEASSERT_INTA + u), up_id()
+          );
+          intx_up[u] = level;
+          void'(expect_tlp(m, 0, s, null, 1));
+        end
+      end
+    endfunction
+
+    // Port reset of a downstream port as the model sees it
+    function void port_reset(int unsigned p);
+      foreach (pend[p][i]) begin
+        tb_expect e = pend[p][i];
+        if (!e.optional) begin
+          e.optional = 1;
+          if (e.cls == TB_NP && e.src != GEN_SRC) begin
+            tb_expect u = expect_tlp(
+                switch_cpl(e.tlp, e.src, STATUS_UR, 0, 0), e.src, GEN_SRC, null, 0
+            );
+            u.optional = 1;
+            // the port that completes it may be either bridge, so the completer ID is free
+            u.mask = '{32'hffff_ffff, 32'h0000_ffff, 32'hffff_ffff};
+          end
+        end
+      end
+      for (int x = 0; x < 4; x++) intx_port[p][x] = 0;
+      update_intx(p);
+      if (ack_owed[p]) begin
+        ack_owed[p] = 0;
+        check_acks(p);
+      end
+    endfunction
+
+    // Every TLP taken completely at an ingress, in arrival order per port
+    function void predict(tb_tlp t);
+      int unsigned s = t.src;
+      if (verbose) $display("[%0d] model: in at port %0d: %s", cycle, s, t.describe());
+      if (malformed(t, s)) begin
+        log_error(s, E_MALFORMED, t);
+        return;
+      end
+      if (t.ep()) log_error(s, E_POISONED, t);
+      if (t.is_mem() || t.is_io()) route_address(t);
+      else if (t.is_cfg()) route_cfg(t);
+      else if (t.is_cpl()) route_id(t);
+      else route_msg(t);
+    endfunction
+
+    // A downstream TLP decoded while a recent write may still be invisible to it
+    // Both register states must give one outcome, or the test itself is ambiguous.
+    function void predict_checked(tb_tlp t);
+      if (t.src != 0 && cycle < last_write_cycle + 16) begin
+        bit [31:0] saved[MAX_PORTS][int];
+        string outcome_new;
+        string outcome_old;
+        dry = 1;
+        dry_outcome = "";
+        predict(t);
+        outcome_new = dry_outcome;
+        for (int q = 0; q < NUM_PORTS; q++) begin
+          saved[q] = bridge[q].regs;
+          bridge[q].regs = shadow[q].regs;
+        end
+        dry_outcome = "";
+        predict(t);
+        outcome_old = dry_outcome;
+        for (int q = 0; q < NUM_PORTS; q++) bridge[q].regs = saved[q];
+        dry = 0;
+        if (outcome_new != outcome_old)
+          $fatal(
+              1,
+              "[%0d] testbench: port %0d TLP decoded inside a register update window: %s",
+              cycle,
+              t.src,
+              t.describe()
+          );
+      end
+      predict(t);
+    endfunction
+
+    // ORDERING
+    // True when a later TLP x may pass an earlier TLP y from the same source to one egress.
+    function bit may_pass(tb_expect x, tb_expect y);
+      if (y.behind_only) return 1;
+      case (x.cls)
+        TB_P: return y.cls != TB_P;
+        TB_NP: begin
+          if (y.cls != TB_P) return 1;
+          return x.ido && (x.order_id != y.order_id);
+        end
+        default: begin
+          if (y.cls == TB_NP) return 1;
+          if (y.cls == TB_CPL) return 0;
+          if (x.ro) return 1;
+          return x.ido && (y.order_id != x.order_id);
+        end
+      endcase
+    endfunction
+
+    function bit tlp_match(tb_expect e, tb_tlp t);
+      if (e.tlp.dw.size() != t.dw.size()) return 0;
+      foreach (t.dw[i]) begin
+        bit [31:0] m = (i < e.mask.size()) ? e.mask[i] : 32'hffff_ffff;
+        if (((e.tlp.dw[i] ^ t.dw[i]) & m) != 0) return 0;
+      end
+      return 1;
+    endfunction
+
+    function bit order_ok(int unsigned egress, int index);
+      tb_expect x = pend[egress][index];
+      if (x.src == GEN_SRC) return 1;
+      for (int i = 0; i < index; i++) begin
+        tb_expect y = pend[egress][i];
+        if (y.src == x.src && !y.optional && !may_pass(x, y)) return 0;
+      end
+      return 1;
+    endfunction
+
+    // A TLP seen complete at an egress, first beat offered at first_cycle
+    function void observe(int unsigned egress, tb_tlp t, longint unsigned first_cycle,
+                          bit uncontended);
+      int found = -1;
+      int found_bad_order = -1;
+      tb_expect e;
+      foreach (pend[egress][i]) begin
+        if (tlp_match(pend[egress][i], t)) begin
+          if (order_ok(egress, i)) begin
+            found = i;
+            break;
+          end else if (found_bad_order < 0) found_bad_order = i;
+        end
+      end
+      if (found < 0 && found_bad_order >= 0) begin
+        e = pend[egress][found_bad_order];
+        for (int i = 0; i < found_bad_order; i++) begin
+          tb_expect y = pend[egress][i];
+          if (y.src == e.src && !y.optional && !may_pass(e, y))
+            $display("  passed earlier: %s", y.tlp.describe());
+        end
+        $fatal(1, "[%0d] ordering: port %0d sent %s from port %0d ahead of an earlier TLP", cycle,
+               egress, t.describe(), e.src);
+      end
+      if (found < 0) begin
+        $display("  dwords:%s", t.dump());
+        foreach (pend[egress][i])
+        $display("  pending: %s:%s", pend[egress][i].tlp.describe(), pend[egress][i].tlp.dump());
+        $fatal(1, "[%0d] scoreboard: unexpected TLP at port %0d: %s", cycle, egress, t.describe());
+      end
+      e = pend[egress][found];
+      pend[egress].delete(found);
+      matched++;
+      if (e.src != GEN_SRC && !e.behind_only) begin
+        longint unsigned latency = first_cycle - e.sop_cycle;
+        if (uncontended) begin
+          lat_count++;
+          lat_sum += latency;
+          if (latency > lat_max) lat_max = latency;
+          if (latency < lat_min) lat_min = latency;
+          if (lat_limit != 0 && latency > lat_limit) begin
+            lat_over++;
+            $display("[%0d] latency: %0d cycles from port %0d to port %0d for %s", cycle, latency,
+                     e.src, egress, t.describe());
+          end
+        end
+      end
+      if (verbose) $display("[%0d] scoreboard: port %0d matched %s", cycle, egress, t.describe());
+    endfunction
+
+    function int unsigned pending_count(int unsigned egress, bit with_optional);
+      int unsigned n = 0;
+      foreach (pend[egress][i]) if (with_optional || !pend[egress][i].optional) n++;
+      return n;
+    endfunction
+
+    // Held TLPs that must wake an egress
+    function bit holds_for(int unsigned egress);
+      foreach (pend[egress][i])
+      if (!pend[egress][i].optional && pend[egress][i].eop_cycle < cycle) return 1;
+      return 0;
+    endfunction
+
+    function void drop_optional();
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        tb_expect keep[$];
+        foreach (pend[p][i]) if (!pend[p][i].optional) keep.push_back(pend[p][i]);
+        pend[p] = keep;
+      end
+    endfunction
+
+    function void report_lost();
+      int unsigned lost = 0;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        foreach (pend[p][i]) begin
+          if (!pend[p][i].optional) begin
+            lost++;
+            if (lost <= 10)
+              $display(
+                  "  lost at port %0d: %s (src %0d)", p, pend[p][i].tlp.describe(), pend[p][i].src
+              );
+          end
+        end
+      end
+      if (lost != 0)
+        $fatal(1, "[%0d] scoreboard: %0d expected TLPs never left the switch", cycle, lost);
+    endfunction
+  endclass
+
+endpackage

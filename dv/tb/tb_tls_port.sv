@@ -1,0 +1,653 @@
+// Data link layer and LTSSM model of one switch port.
+module tb_tls_port
+  import tb_tls_tlp_pkg::*;
+  import tb_tls_model_pkg::*;
+  import tb_tls_agent_pkg::*;
+#(
+    parameter int unsigned PORT = 0
+) (
+    input  logic         clk,
+    input  logic         rst_n,
+    // to the switch
+    output logic         rx_valid,
+    output logic         rx_sop,
+    output logic         rx_eop,
+    output logic [  3:0] rx_dw_count,
+    output logic         rx_err,
+    output logic [255:0] rx_data,
+    output logic         tx_ready,
+    output logic         fc_in_valid,
+    output logic         fc_in_init,
+    output logic [  1:0] fc_in_type,
+    output logic [  7:0] fc_in_hdr,
+    output logic [ 11:0] fc_in_data,
+    output logic         fc_out_ready,
+    output logic         link_up,
+    output logic [  2:0] link_state,
+    output logic         pm_accept,
+    output logic         pm_refuse,
+    output logic         hot_reset,
+    // from the switch
+    input  logic         rx_ready,
+    input  logic         tx_valid,
+    input  logic         tx_sop,
+    input  logic         tx_eop,
+    input  logic [  3:0] tx_dw_count,
+    input  logic         tx_poison,
+    input  logic [255:0] tx_data,
+    input  logic         fc_out_valid,
+    input  logic [  1:0] fc_out_type,
+    input  logic [  7:0] fc_out_hdr,
+    input  logic [ 11:0] fc_out_data,
+    input  logic         fc_init_ready,
+    input  logic [  1:0] pm_req,
+    input  logic         pm_exit,
+    input  logic         hot_reset_out
+);
+
+  localparam int unsigned LANES = (PORT == 0) ? 8 : 4;
+
+  typedef enum int {
+    PM_IDLE,
+    PM_WAIT,
+    PM_ENTER,
+    PM_SETTLE
+  } pm_phase_e;
+
+  class tb_credit_return;
+    longint unsigned due;
+    int unsigned cls;
+    int unsigned data;
+  endclass
+
+  tb_port_ctl ctl;
+
+  // receive side state
+  tb_tlp rx_tlp;
+  int unsigned rx_pos;
+  bit rx_err_now;
+  int unsigned rx_need_data;
+  bit rx_eager;  // the TLP was offered before the switch's InitFC
+  bit eager_owed[3];  // its credits are counted once the InitFC arrives
+  int unsigned eager_data[3];
+
+  // transmit side state
+  tb_tlp tx_tlp;
+  bit tx_in;
+  longint unsigned tx_first;
+  bit tx_unc;
+  bit tx_offered;
+  bit tx_hold;  // a beat was offered and not taken in the last cycle
+  logic [255:0] tx_hold_data;
+  logic [3:0] tx_hold_count;
+  logic tx_hold_sop;
+  logic tx_hold_eop;
+
+  // partner credits advertised to the switch
+  bit my_init_sent[3];
+  int unsigned my_alloc_hdr[3];
+  int unsigned my_alloc_data[3];
+  int unsigned my_used_hdr[3];
+  int unsigned my_used_data[3];
+  bit my_dirty[3];
+  bit my_infinite;  // partner credit mode latched with the InitFC values
+  int unsigned init_step;
+  tb_credit_return returns[$];
+  logic prev_fc_init_ready;
+
+  // link and power state
+  int unsigned train_count;
+  int unsigned exit_count;
+  int unsigned pm_count;
+  int unsigned pm_kind;
+  pm_phase_e pm_phase;
+  int unsigned hot_count;
+  logic [1:0] prev_pm_req;
+
+  initial begin
+    ctl = null;
+    wait (env != null);
+    ctl = env.model.port[PORT];
+  end
+
+  function automatic bit port_in_reset();
+    if (!link_up || link_state == 3'(LINK_HOT_RESET)) return 1;
+    if (PORT != 0 && hot_reset_out) return 1;
+    if (PORT == 0 && hot_reset) return 1;
+    return 0;
+  endfunction
+
+  function automatic bit credits_ok(tb_tlp t);
+    int unsigned c = t.cls();
+    int unsigned avail_hdr;
+    int unsigned avail_data;
+    if (!ctl.sw_init[c]) return 0;
+    avail_hdr  = (ctl.sw_alloc_hdr[c] - ctl.sw_cons_hdr[c]) & 8'hff;
+    avail_data = (ctl.sw_alloc_data[c] - ctl.sw_cons_data[c]) & 12'hfff;
+    if (ctl.sw_init_hdr[c] != 0 && avail_hdr < 1) return 0;
+    if (ctl.sw_init_data[c] != 0 && avail_data < t.data_credits()) return 0;
+    return 1;
+  endfunction
+
+  function automatic void drive_beat();
+    int unsigned n = rx_tlp.dw.size() - rx_pos;
+    logic [255:0] data;
+    if (n > LANES) n = LANES;
+    for (int i = 0; i < 8; i++) data[32*i+:32] = (i < n) ? rx_tlp.dw[rx_pos+i] : $urandom();
+    rx_valid <= 1'b1;
+    rx_sop <= (rx_pos == 0);
+    rx_eop <= (rx_pos + n >= rx_tlp.dw.size());
+    rx_dw_count <= 4'(n);
+    rx_err <= (rx_pos + n >= rx_tlp.dw.size()) && rx_err_now;
+    rx_data <= data;
+  endfunction
+
+  function automatic void idle_rx();
+    rx_valid <= 1'b0;
+    rx_sop <= 1'b0;
+    rx_eop <= 1'b0;
+    rx_err <= 1'b0;
+    rx_dw_count <= 4'($urandom_range(LANES, 1));
+    rx_data <= {8{$urandom()}};
+  endfunction
+
+  // RECEIVE STREAM
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      idle_rx();
+      rx_tlp = null;
+      rx_pos = 0;
+      rx_err_now = 0;
+      rx_eager = 0;
+      for (int c = 0; c < 3; c++) eager_owed[c] = 0;
+    end else if (ctl != null) begin
+      if (rx_valid) ctl.rx_offered++;
+      if (rx_valid && rx_ready) begin
+        ctl.rx_taken++;
+        if (rx_sop) rx_tlp.sop_cycle = cycle;
+        if (rx_eop) begin
+          if (rx_err) begin
+            automatic int unsigned c = rx_tlp.cls();
+            ctl.sw_cons_hdr[c]  = (ctl.sw_cons_hdr[c] - 1) & 8'hff;
+            ctl.sw_cons_data[c] = (ctl.sw_cons_data[c] - rx_need_data) & 12'hfff;
+            ctl.errs_injected++;
+            rx_tlp.inject_err = 0;
+            ctl.send_q.push_front(rx_tlp);
+          end else begin
+            ctl.tlps_in++;
+            env.ingress_done(rx_tlp);
+          end
+          rx_tlp   = null;
+          rx_pos   = 0;
+          rx_eager = 0;
+        end else begin
+          rx_pos += LANES;
+        end
+      end
+
+      if ((port_in_reset() || !fc_init_ready) && rx_tlp != null && !rx_eager) begin
+        // The port was reset under the TLP, so the partner lost it with everything it queued.
+        rx_tlp = null;
+        rx_pos = 0;
+        idle_rx();
+      end else if (!(rx_valid && !rx_ready)) begin
+        if (rx_tlp != null) begin
+          if (chance(ctl.idle_pct) && !rx_eager) idle_rx();
+          else drive_beat();
+        end else if (ctl.send_q.size() != 0 && ctl.eager && link_up) begin
+          automatic int unsigned c = ctl.send_q[0].cls();
+          rx_tlp = ctl.send_q.pop_front();
+          rx_pos = 0;
+          rx_err_now = 0;
+          rx_eager = 1;
+          rx_need_data = rx_tlp.data_credits();
+          ctl.eager = 0;
+          if (ctl.sw_init[c]) begin
+            ctl.sw_cons_hdr[c]  = (ctl.sw_cons_hdr[c] + 1) & 8'hff;
+            ctl.sw_cons_data[c] = (ctl.sw_cons_data[c] + rx_need_data) & 12'hfff;
+          end else begin
+            eager_owed[c] = 1;
+            eager_data[c] = rx_need_data;
+          end
+          drive_beat();
+        end else if (ctl.send_q.size() != 0 && !port_in_reset() && fc_init_ready &&
+                     link_state == 3'(LINK_L0)) begin
+          automatic tb_tlp t = ctl.send_q[0];
+          if (!credits_ok(t)) begin
+            ctl.credit_wait++;
+            idle_rx();
+          end else if (chance(ctl.idle_pct)) begin
+            idle_rx();
+          end else begin
+            automatic int unsigned c = t.cls();
+            void'(ctl.send_q.pop_front());
+            rx_tlp = t;
+            rx_pos = 0;
+            rx_err_now = t.inject_err || chance(ctl.err_pct);
+            rx_need_data = t.data_credits();
+            ctl.sw_cons_hdr[c] = (ctl.sw_cons_hdr[c] + 1) & 8'hff;
+            ctl.sw_cons_data[c] = (ctl.sw_cons_data[c] + rx_need_data) & 12'hfff;
+            drive_beat();
+          end
+        end else begin
+          idle_rx();
+        end
+      end
+      ctl.rx_busy = (rx_tlp != null);
+    end
+  end
+
+  // TRANSMIT STREAM
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tx_ready <= 1'b0;
+      tx_tlp  = null;
+      tx_in   = 0;
+      tx_hold = 0;
+    end else if (ctl != null) begin
+
+      // handshake rules
+      if (tx_hold && !port_in_reset()) begin
+        if (!tx_valid)
+          $fatal(1, "[%0d] port %0d: tx_valid dropped before the beat moved", cycle, PORT);
+        if (tx_sop !== tx_hold_sop || tx_eop !== tx_hold_eop || tx_dw_count !== tx_hold_count)
+          $fatal(
+              1, "[%0d] port %0d: transmit beat changed while waiting for tx_ready", cycle, PORT
+          );
+        for (int i = 0; i < 8; i++)
+        if (i < tx_hold_count && tx_data[32*i+:32] !== tx_hold_data[32*i+:32])
+          $fatal(
+              1, "[%0d] port %0d: transmit data changed while waiting for tx_ready", cycle, PORT
+          );
+      end
+      if (tx_valid && tx_sop && !tx_hold && link_state != 3'(LINK_L0))
+        $fatal(
+            1, "[%0d] port %0d: TLP started while the link state is %0d", cycle, PORT, link_state
+        );
+      if (tx_valid && !tx_hold && tx_sop && !tx_offered) begin
+        tx_first = cycle;
+        tx_unc = tx_ready;
+        tx_offered = 1;
+      end
+
+      // a TLP in flight is abandoned by a reset of the port
+      if (tx_in && (port_in_reset() || !fc_init_ready) && !tx_valid) begin
+        tx_in = 0;
+        tx_tlp = null;
+        tx_offered = 0;
+      end
+
+      if (tx_valid && tx_ready) begin
+        if (tx_dw_count == 0 || tx_dw_count > LANES)
+          $fatal(1, "[%0d] port %0d: tx_dw_count %0d", cycle, PORT, tx_dw_count);
+        if (tx_sop == tx_in) $fatal(1, "[%0d] port %0d: tx_sop out of place", cycle, PORT);
+        if (!tx_eop && tx_dw_count != LANES)
+          $fatal(1, "[%0d] port %0d: partial beat before the last", cycle, PORT);
+        if (tx_sop) begin
+          tx_tlp = new();
+          tx_in  = 1;
+        end
+        for (int i = 0; i < 8; i++) if (i < tx_dw_count) tx_tlp.dw.push_back(tx_data[32*i+:32]);
+        if (tx_sop) partner_consume(tx_tlp);
+        if (tx_eop) begin
+          tx_in = 0;
+          tx_offered = 0;
+          if (tx_poison) begin
+            ctl.poisoned_out++;
+            partner_unconsume(tx_tlp);
+          end else begin
+            if (tx_tlp.dw.size() != tx_tlp.wire_dws())
+              $fatal(
+                  1,
+                  "[%0d] port %0d: %0d dwords sent for a header of %0d: %s",
+                  cycle,
+                  PORT,
+                  tx_tlp.dw.size(),
+                  tx_tlp.wire_dws(),
+                  tx_tlp.describe()
+              );
+            ctl.tlps_out++;
+            schedule_return(tx_tlp);
+            env.egress_done(PORT, tx_tlp, tx_first, tx_unc);
+          end
+          tx_tlp = null;
+        end
+      end
+
+      tx_hold = tx_valid && !tx_ready && !port_in_reset();
+      tx_hold_data = tx_data;
+      tx_hold_count = tx_dw_count;
+      tx_hold_sop = tx_sop;
+      tx_hold_eop = tx_eop;
+      tx_ready <= (link_state == 3'(LINK_L0)) && link_up && chance(ctl.ready_pct);
+    end
+  end
+
+  // PARTNER CREDITS
+  function automatic void partner_consume(tb_tlp t);
+    int unsigned c = t.cls();
+    int unsigned need = t.data_credits();
+    if (c > 2) return;
+    if (!my_init_sent[c])
+      $fatal(1, "[%0d] port %0d: %s sent before its InitFC", cycle, PORT, t.describe());
+    if (!my_infinite) begin
+      int unsigned avail_hdr = (my_alloc_hdr[c] - my_used_hdr[c]) & 8'hff;
+      int unsigned avail_data = (my_alloc_data[c] - my_used_data[c]) & 12'hfff;
+      if (avail_hdr < 1 || avail_data < need)
+        $fatal(
+            1,
+            "[%0d] port %0d: %s sent beyond the partner's credits (%0d/%0d left)",
+            cycle,
+            PORT,
+            t.describe(),
+            avail_hdr,
+            avail_data
+        );
+    end
+    my_used_hdr[c]  = (my_used_hdr[c] + 1) & 8'hff;
+    my_used_data[c] = (my_used_data[c] + need) & 12'hfff;
+  endfunction
+
+  function automatic void partner_unconsume(tb_tlp t);
+    int unsigned c = t.cls();
+    my_used_hdr[c]  = (my_used_hdr[c] - 1) & 8'hff;
+    my_used_data[c] = (my_used_data[c] - t.data_credits()) & 12'hfff;
+  endfunction
+
+  function automatic void schedule_return(tb_tlp t);
+    tb_credit_return r = new();
+    r.due  = cycle + rand_range(0, ctl.return_delay_max);
+    r.cls  = t.cls();
+    r.data = t.data_credits();
+    returns.push_back(r);
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fc_in_valid <= 1'b0;
+      fc_in_init <= 1'b0;
+      fc_in_type <= 2'd0;
+      fc_in_hdr <= 8'd0;
+      fc_in_data <= 12'd0;
+      fc_out_ready <= 1'b0;
+      for (int c = 0; c < 3; c++) begin
+        my_init_sent[c] = 0;
+        my_alloc_hdr[c] = 0;
+        my_alloc_data[c] = 0;
+        my_used_hdr[c] = 0;
+        my_used_data[c] = 0;
+        my_dirty[c] = 0;
+      end
+      init_step   = 0;
+      my_infinite = 1;
+      returns.delete();
+      prev_fc_init_ready <= 1'b0;
+    end else if (ctl != null) begin
+      ctl.fc_init_ready = fc_init_ready;
+
+      // switch credit values
+      if (fc_out_valid && (!fc_init_ready || port_in_reset()) && fc_out_ready)
+        $fatal(1, "[%0d] port %0d: credit value offered during reset", cycle, PORT);
+      if (fc_out_valid && fc_out_ready) take_switch_value();
+
+      // forget the partner credits when the port resets
+      if (!fc_init_ready && prev_fc_init_ready) begin
+        for (int c = 0; c < 3; c++) begin
+          my_init_sent[c] = 0;
+          my_dirty[c] = 0;
+        end
+        init_step = 0;
+        returns.delete();
+        ctl.clear_switch_credits();
+      end
+
+      // release consumed TLPs
+      for (int i = 0; i < returns.size(); i++) begin
+        automatic tb_credit_return r = returns[i];
+        if (r.due <= cycle && !ctl.return_hold && !(ctl.np_hold && r.cls == 1)) begin
+          my_alloc_hdr[r.cls] = (my_alloc_hdr[r.cls] + 1) & 8'hff;
+          my_alloc_data[r.cls] = (my_alloc_data[r.cls] + r.data) & 12'hfff;
+          my_dirty[r.cls] = !my_infinite;
+          returns.delete(i);
+          i--;
+        end
+      end
+
+      fc_in_valid <= 1'b0;
+      fc_in_init  <= 1'b0;
+      if (fc_init_ready && link_up && !port_in_reset() && init_step < 3) begin
+        automatic int unsigned c = init_step;
+        automatic int unsigned h = ctl.partner_infinite ? 0 : ctl.partner_hdr[c];
+        automatic int unsigned d = ctl.partner_infinite ? 0 : ctl.partner_data[c];
+        if (c == 0) my_infinite = ctl.partner_infinite;
+        fc_in_valid <= 1'b1;
+        fc_in_init  <= 1'b1;
+        fc_in_type  <= 2'(c);
+        fc_in_hdr   <= 8'(h);
+        fc_in_data  <= 12'(d);
+        my_alloc_hdr[c]  = h;
+        my_alloc_data[c] = d;
+        my_used_hdr[c]   = 0;
+        my_used_data[c]  = 0;
+        my_init_sent[c]  = 1;
+        init_step++;
+      end else if (init_step == 3 && link_state == 3'(LINK_L0)) begin
+        for (int c = 0; c < 3; c++) begin
+          if (my_dirty[c]) begin
+            fc_in_valid <= 1'b1;
+            fc_in_type  <= 2'(c);
+            fc_in_hdr   <= 8'(my_alloc_hdr[c]);
+            fc_in_data  <= 12'(my_alloc_data[c]);
+            my_dirty[c] = 0;
+            break;
+          end
+        end
+      end
+      fc_out_ready <= chance(ctl.fc_ready_pct);
+      prev_fc_init_ready <= fc_init_ready;
+    end
+  end
+
+  function automatic void take_switch_value();
+    int unsigned c = fc_out_type;
+    if (c > 2) $fatal(1, "[%0d] port %0d: credit type %0d", cycle, PORT, c);
+    if (ctl.sw_values_seen < 3) begin
+      int unsigned want_hdr = spec_credit(PORT, ctl.sw_values_seen, 0);
+      int unsigned want_data = spec_credit(PORT, ctl.sw_values_seen, 1);
+      if (c != ctl.sw_values_seen)
+        $fatal(
+            1,
+            "[%0d] port %0d: InitFC of type %0d arrived in place of type %0d",
+            cycle,
+            PORT,
+            c,
+            ctl.sw_values_seen
+        );
+      if (fc_out_hdr != 8'(want_hdr) || fc_out_data != 12'(want_data))
+        $fatal(
+            1,
+            "[%0d] port %0d: InitFC type %0d is %0d/%0d, the specification gives %0d/%0d",
+            cycle,
+            PORT,
+            c,
+            fc_out_hdr,
+            fc_out_data,
+            want_hdr,
+            want_data
+        );
+      ctl.sw_init[c] = 1;
+      ctl.sw_init_hdr[c] = want_hdr;
+      ctl.sw_init_data[c] = want_data;
+      ctl.sw_alloc_hdr[c] = want_hdr;
+      ctl.sw_alloc_data[c] = want_data;
+      ctl.sw_cons_hdr[c] = eager_owed[c] ? 1 : 0;
+      ctl.sw_cons_data[c] = eager_owed[c] ? eager_data[c] : 0;
+      eager_owed[c] = 0;
+      ctl.sw_values_seen++;
+    end else begin
+      int unsigned avail_hdr = (fc_out_hdr - ctl.sw_cons_hdr[c]) & 8'hff;
+      int unsigned avail_data = (fc_out_data - ctl.sw_cons_data[c]) & 12'hfff;
+      int unsigned step_hdr = (fc_out_hdr - ctl.sw_alloc_hdr[c]) & 8'hff;
+      int unsigned step_data = (fc_out_data - ctl.sw_alloc_data[c]) & 12'hfff;
+      if (avail_hdr > ctl.sw_init_hdr[c] || avail_data > ctl.sw_init_data[c])
+        $fatal(
+            1,
+            "[%0d] port %0d: UpdateFC type %0d leaves %0d/%0d credits, above InitFC %0d/%0d",
+            cycle,
+            PORT,
+            c,
+            avail_hdr,
+            avail_data,
+            ctl.sw_init_hdr[c],
+            ctl.sw_init_data[c]
+        );
+      if (step_hdr > ctl.sw_init_hdr[c] || step_data > ctl.sw_init_data[c])
+        $fatal(1, "[%0d] port %0d: UpdateFC type %0d went backwards", cycle, PORT, c);
+      ctl.sw_alloc_hdr[c]  = fc_out_hdr;
+      ctl.sw_alloc_data[c] = fc_out_data;
+    end
+  endfunction
+
+  // LINK AND POWER
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      link_up <= 1'b0;
+      link_state <= 3'(LINK_DOWN);
+      pm_accept <= 1'b0;
+      pm_refuse <= 1'b0;
+      hot_reset <= 1'b0;
+      train_count = 4;
+      exit_count = 0;
+      pm_phase = PM_IDLE;
+      pm_count = 0;
+      pm_kind = 0;
+      hot_count = 0;
+      prev_pm_req <= 2'd0;
+    end else if (ctl != null) begin
+      pm_accept <= 1'b0;
+      pm_refuse <= 1'b0;
+      hot_reset <= (PORT == 0) && ctl.hot_reset_drive;
+
+      // power request rules
+      if (pm_req == 2'd3) $fatal(1, "[%0d] port %0d: pm_req 3", cycle, PORT);
+      if (pm_req != 0 && prev_pm_req == 0 && link_up) check_request();
+      if (pm_phase == PM_WAIT && pm_req != 2'(pm_kind))
+        $fatal(
+            1,
+            "[%0d] port %0d: pm_req changed from %0d to %0d before the answer",
+            cycle,
+            PORT,
+            pm_kind,
+            pm_req
+        );
+
+      if (!ctl.link_enable) begin
+        link_up <= 1'b0;
+        link_state <= 3'(LINK_DOWN);
+        train_count = rand_range(4, 8);
+        pm_phase = PM_IDLE;
+      end else if (!link_up) begin
+        if (train_count == 0) begin
+          link_up <= 1'b1;
+          link_state <= 3'(LINK_L0);
+        end else train_count--;
+      end else if ((PORT != 0 && hot_reset_out) || (PORT == 0 && ctl.hot_reset_drive)) begin
+        link_state <= 3'(LINK_HOT_RESET);
+        hot_count = rand_range(2, 6);
+        pm_phase  = PM_IDLE;
+      end else if (link_state == 3'(LINK_HOT_RESET)) begin
+        if (hot_count == 0) link_state <= 3'(LINK_L0);
+        else hot_count--;
+      end else begin
+        power_step();
+      end
+      ctl.link_up = link_up;
+      ctl.link_state = link_state;
+      if (!link_up || link_state == 3'(LINK_L1)) ctl.rest_cycle = cycle;
+      ctl.in_reset = port_in_reset();
+      ctl.pm_exit  = pm_exit;
+      ctl.pm_req   = pm_req;
+      prev_pm_req <= pm_req;
+    end
+  end
+
+  // A request is allowed only with its ASPM enable, or in D3hot for L1
+  function automatic void check_request();
+    tb_bridge b = env.model.bridge[PORT];
+    if (pm_req == 2'd1 && !b.aspm() [0])
+      $fatal(1, "[%0d] port %0d: L0s requested with ASPM L0s disabled", cycle, PORT);
+    if (pm_req == 2'd2 && !b.aspm() [1] && !b.d3hot())
+      $fatal(1, "[%0d] port %0d: L1 requested with ASPM L1 disabled", cycle, PORT);
+    if (PORT == 0 && pm_req == 2'd2) begin
+      for (int p = 1; p < NUM_PORTS; p++) begin
+        tb_port_ctl other = env.model.port[p];
+        // one cycle of slack covers a partner that leaves L1 in the cycle of the request
+        if (cycle > other.rest_cycle + 2)
+          $fatal(
+              1,
+              "[%0d] port 0: L1 requested while port %0d is in state %0d",
+              cycle,
+              p,
+              other.link_state
+          );
+      end
+    end
+  endfunction
+
+  function automatic bit wants_link();
+    return ctl.send_q.size() != 0 || my_dirty[0] || my_dirty[1] || my_dirty[2];
+  endfunction
+
+  function automatic void power_step();
+    case (pm_phase)
+      PM_IDLE: begin
+        if (pm_req != 0 && link_state inside {3'(LINK_L0), 3'(LINK_L0S)}) begin
+          pm_kind  = pm_req;
+          pm_count = rand_range(0, ctl.pm_delay_max);
+          pm_phase = PM_WAIT;
+        end
+      end
+      PM_WAIT: begin
+        if (pm_count == 0) begin
+          if (chance(ctl.pm_accept_pct)) begin
+            pm_accept <= 1'b1;
+            pm_phase = PM_ENTER;
+            pm_count = rand_range(0, 1);
+          end else begin
+            pm_refuse <= 1'b1;
+            ctl.refusals++;
+            pm_phase = PM_SETTLE;
+          end
+        end else pm_count--;
+      end
+      PM_ENTER: begin
+        if (pm_count == 0) begin
+          if (pm_kind == 2) begin
+            link_state <= 3'(LINK_L1);
+            ctl.l1_entries++;
+          end else begin
+            link_state <= 3'(LINK_L0S);
+            ctl.l0s_entries++;
+          end
+          exit_count = 0;
+          pm_phase   = PM_SETTLE;
+        end else pm_count--;
+      end
+      default: pm_phase = PM_IDLE;
+    endcase
+
+    // exit from a low-power state, asked by the switch or by this side
+    if (link_state inside {3'(LINK_L0S), 3'(LINK_L1)} && pm_phase != PM_ENTER) begin
+      if (pm_exit || wants_link()) begin
+        if (exit_count == 0) exit_count = rand_range(1, ctl.exit_delay_max) + 1;
+        else if (exit_count == 1) begin
+          link_state <= (link_state == 3'(LINK_L1)) ? 3'(LINK_RECOVERY) : 3'(LINK_L0);
+          exit_count = 0;
+        end else exit_count--;
+      end
+    end else if (link_state == 3'(LINK_RECOVERY)) begin
+      link_state <= 3'(LINK_L0);
+    end
+  endfunction
+
+endmodule
