@@ -1,0 +1,192 @@
+#!/usr/bin/env python3
+"""Draw, apply and run the one-line RTL mutants listed in dv/mutants/mutants.tsv."""
+import argparse
+import concurrent.futures
+import csv
+import os
+import re
+import shutil
+import subprocess
+import sys
+
+TABLE = "dv/mutants/mutants.tsv"
+FIELDS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test"]
+
+# Fixed operator list, tried in this order on a drawn line
+OPERATORS = [
+    ("eq-to-ne", r"==", "!="),
+    ("ne-to-eq", r"!=", "=="),
+    ("and-to-or", r"&&", "||"),
+    ("or-to-and", r"\|\|", "&&"),
+    ("lt-to-le", r"(?<![<=])<(?![<=])", "<="),
+    ("ge-to-gt", r">=", ">"),
+    ("drop-not", r"!(?=[A-Za-z_(])", ""),
+    ("plus-to-minus", r"(?<=[\w)\]]) \+ (?=[\w(])", " - "),
+    ("true-to-false", r"1'b1", "1'b0"),
+    ("false-to-true", r"1'b0", "1'b1"),
+]
+
+CONTROL = re.compile(r"\b(if|case|else if)\b|valid|ready|state|_q\s*<=|\?")
+SKIP = re.compile(r"^\s*(//|`|assert|a_\w+\s*:|else \$|\$|module|import|parameter|localparam|input|output|typedef)")
+
+
+def candidates(path):
+    rows = []
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            if SKIP.search(line) or "assert property" in line:
+                continue
+            for name, pattern, replacement in OPERATORS:
+                if re.search(pattern, line):
+                    kind = "control" if CONTROL.search(line) else "data"
+                    new = re.sub(pattern, replacement, line, count=1)
+                    rows.append((number, kind, name, line.rstrip("\n"), new.rstrip("\n")))
+                    break
+    return rows
+
+
+def shuf(lines, count, seed_file):
+    if count <= 0 or not lines:
+        return []
+    result = subprocess.run(
+        ["shuf", "-n", str(count), f"--random-source={seed_file}"],
+        input="\n".join(lines) + "\n", capture_output=True, text=True, check=True)
+    return [line for line in result.stdout.splitlines() if line]
+
+
+def draw(args):
+    if os.path.exists(TABLE) and not args.add:
+        sys.exit(f"{TABLE} exists; rows are only added, with --add")
+    existing = read_table() if os.path.exists(TABLE) else []
+    taken = {(row["file"], row["line"]) for row in existing}
+    shares = dict(item.split("=") for item in args.share)
+    rows = list(existing)
+    next_id = len(existing) + 1
+    for unit, count in shares.items():
+        files = [os.path.join("rtl", name) for name in sorted(os.listdir("rtl"))
+                 if name.startswith(unit) and name.endswith(".sv")]
+        pool = {"control": [], "data": []}
+        for path in files:
+            for number, kind, op, old, new in candidates(path):
+                if (path, str(number)) not in taken:
+                    pool[kind].append("\t".join([path, str(number), kind, op, old, new]))
+        half = int(count) // 2
+        picks = shuf(pool["control"], int(count) - half, args.seed_file)
+        picks += shuf(pool["data"], half, args.seed_file)
+        for pick in picks:
+            path, number, kind, op, old, new = pick.split("\t")
+            rows.append(dict(id=f"m{next_id:02d}", unit=unit, file=path, line=number, kind=kind,
+                             operator=op, old=old.strip(), new=new.strip(), test=args.test.get(unit, "")))
+            next_id += 1
+    write_table(rows)
+
+
+def read_table():
+    with open(TABLE) as handle:
+        return list(csv.DictReader(handle, delimiter="\t"))
+
+
+def write_table(rows):
+    os.makedirs(os.path.dirname(TABLE), exist_ok=True)
+    with open(TABLE, "w", newline="") as handle:
+        writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t")
+        writer.writeheader()
+        writer.writerows(rows)
+
+
+def apply(row, root):
+    path = os.path.join(root, row["file"])
+    with open(path) as handle:
+        lines = handle.readlines()
+    index = int(row["line"]) - 1
+    if lines[index].strip() != row["old"]:
+        return False
+    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    with open(path, "w") as handle:
+        handle.writelines(lines)
+    return True
+
+
+def build_and_run(row, root, timeout):
+    """Return killed, survived, no build or timeout for one applied mutant."""
+    kind, _, rest = row["test"].partition(":")
+    out = os.path.join(root, "build")
+    if kind == "unit":
+        top = f"tb_{rest}"
+        sources = ["-f", "rtl/tls.f", f"dv/unit/{rest}/{top}.sv"]
+        plusargs = []
+        defines = []
+    elif kind == "top":
+        test, seed, build_name = rest.split(":")
+        dsp, mps = build_name.split("_")
+        top = "tb_tls_switch"
+        sources = ["-f", "rtl/tls.f", "-f", "dv/tb/tb.f"]
+        plusargs = [f"+test={test}", f"+seed={seed}", f"+verilator+seed+{seed}"]
+        defines = [f"+define+TLS_NUM_DSP={dsp[1:]}", f"+define+TLS_MPS={mps[3:]}"]
+    else:
+        sys.exit(f"{row['id']}: cannot parse test '{row['test']}'")
+    cmd = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+           "-Irtl", "-Irtl/lib"] + defines + sources + ["--top-module", top, "-Mdir", out, "-j", "2"]
+    built = subprocess.run(cmd, cwd=root, stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL)
+    if built.returncode != 0:
+        return "no build"
+    try:
+        result = subprocess.run([os.path.join(out, f"V{top}"), "+verilator+rand+reset+2"] + plusargs,
+                                cwd=root, capture_output=True, text=True, timeout=timeout)
+    except subprocess.TimeoutExpired:
+        return "timeout"
+    lines = [line.strip() for line in result.stdout.splitlines()]
+    passed = result.returncode == 0 and "TEST PASSED" in lines
+    return "survived" if passed else "killed"
+
+
+def run_one(row, out_dir, timeout):
+    root = os.path.join(out_dir, row["id"])
+    shutil.rmtree(root, ignore_errors=True)
+    shutil.copytree(".", root, ignore=shutil.ignore_patterns("build", ".git"))
+    if not apply(row, root):
+        verdict = "line gone"
+    else:
+        verdict = build_and_run(row, root, timeout)
+    shutil.rmtree(root, ignore_errors=True)
+    return row, verdict
+
+
+def run(args):
+    rows = [row for row in read_table() if not args.units or row["unit"] in args.units]
+    if not rows:
+        sys.exit("no mutant selected")
+    not_killed = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for row, verdict in pool.map(lambda item: run_one(item, args.out, args.timeout), rows):
+            print(f"{row['id']} {row['unit']:12} {row['file']}:{row['line']:5} {verdict}", flush=True)
+            if verdict != "killed":
+                not_killed.append(row["id"])
+    print(f"{len(rows)} mutants, {len(rows) - len(not_killed)} killed, not killed: {' '.join(not_killed)}")
+    return 1 if not_killed else 0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    sub = parser.add_subparsers(dest="command", required=True)
+    draw_cmd = sub.add_parser("draw")
+    draw_cmd.add_argument("--share", nargs="+", required=True, help="unit=count")
+    draw_cmd.add_argument("--seed-file", required=True)
+    draw_cmd.add_argument("--add", action="store_true")
+    draw_cmd.add_argument("--test", type=lambda text: dict(item.split("=", 1) for item in text.split(",")),
+                          default={}, help="unit=test,...")
+    run_cmd = sub.add_parser("run")
+    run_cmd.add_argument("--units", nargs="*")
+    run_cmd.add_argument("--out", default="build/mutants")
+    run_cmd.add_argument("--timeout", type=int, default=600)
+    run_cmd.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    args = parser.parse_args()
+    if args.command == "draw":
+        draw(args)
+        return 0
+    return run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
