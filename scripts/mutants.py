@@ -27,14 +27,23 @@ OPERATORS = [
 ]
 
 CONTROL = re.compile(r"\b(if|case|else if)\b|valid|ready|state|_q\s*<=|\?")
+LOOP = re.compile(r"^\s*for\s*\(|\bfor \(genvar")
 SKIP = re.compile(r"^\s*(//|`|assert|a_\w+\s*:|else \$|\$|module|import|parameter|localparam|input|output|typedef)")
 
 
 def candidates(path):
     rows = []
+    in_checks = False
     with open(path) as handle:
         for number, line in enumerate(handle, 1):
-            if SKIP.search(line) or "assert property" in line:
+            # Assertions, loop headers and declarations are not faults of the logic.
+            if line.strip().startswith("`ifndef SYNTHESIS"):
+                in_checks = True
+            if in_checks:
+                if line.strip().startswith("`endif"):
+                    in_checks = False
+                continue
+            if SKIP.search(line) or LOOP.search(line):
                 continue
             for name, pattern, replacement in OPERATORS:
                 if re.search(pattern, line):
