@@ -10,8 +10,10 @@ SLANG     ?= slang
 YOSYS     ?= yosys
 PYTHON    ?= python3
 UNIT_TBS  := tls_credit tls_order
+# Units whose own tests pass, so their share of the mutant table runs in CI
+MUTANT_UNITS ?= tls_credit tls_order
 
-.PHONY: all lint test elab model unit regress cocotb clean
+.PHONY: all lint test elab model unit regress cocotb mutants clean
 
 all: lint elab test
 
@@ -53,7 +55,11 @@ regress:
 	$(PYTHON) scripts/regress.py --out $(BUILD)/regress --jobs $(JOBS)
 
 cocotb:
-	$(PYTHON) dv/cocotb/run.py --build $(BUILD)/cocotb
+	$(PYTHON) dv/cocotb/run.py --build-dir $(abspath $(BUILD))/cocotb
+
+# MUTANTS, deliberate test bugs applied to copies of the tree
+mutants:
+	$(PYTHON) scripts/mutants.py run --units $(MUTANT_UNITS) --out $(abspath $(BUILD))/mutants --jobs $(JOBS)
 
 # MODEL CHECKING, outside CI
 model:

@@ -10,6 +10,7 @@ import subprocess
 import sys
 
 TABLE = "dv/mutants/mutants.tsv"
+WAIVERS = "dv/mutants/waivers.tsv"
 FIELDS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test"]
 
 # Fixed operator list, tried in this order on a drawn line
@@ -162,16 +163,35 @@ def run_one(row, out_dir, timeout):
     return row, verdict
 
 
+def read_waivers():
+    waivers = {}
+    with open(WAIVERS) as handle:
+        for number, line in enumerate(handle, 1):
+            text = line.strip()
+            if not text or text.startswith("#"):
+                continue
+            fields = text.split("\t")
+            if len(fields) != 2 or not fields[1].strip():
+                sys.exit(f"{WAIVERS}:{number}: need a mutant and a reason")
+            waivers[fields[0]] = fields[1]
+    if len(waivers) > 2:
+        sys.exit(f"{WAIVERS}: at most two mutants may be waived")
+    return waivers
+
+
 def run(args):
     rows = [row for row in read_table() if not args.units or row["unit"] in args.units]
     if not rows:
         sys.exit("no mutant selected")
+    waivers = read_waivers()
     not_killed = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for row, verdict in pool.map(lambda item: run_one(item, args.out, args.timeout), rows):
-            print(f"{row['id']} {row['unit']:12} {row['file']}:{row['line']:5} {verdict}", flush=True)
-            if verdict != "killed":
+            if verdict == "survived" and row["id"] in waivers:
+                verdict = f"survived, waived: {waivers[row['id']]}"
+            elif verdict != "killed":
                 not_killed.append(row["id"])
+            print(f"{row['id']} {row['unit']:12} {row['file']}:{row['line']:5} {verdict}", flush=True)
     print(f"{len(rows)} mutants, {len(rows) - len(not_killed)} killed, not killed: {' '.join(not_killed)}")
     return 1 if not_killed else 0
 

@@ -93,9 +93,10 @@ def main():
     runs = read_list(args.list)
     known = read_known(args.known)
     os.makedirs(args.out, exist_ok=True)
-    binaries = {}
-    for name in sorted({entry[3] for entry in runs}):
-        binaries[name] = build(name, args.out, args.jobs)
+    names = sorted({entry[3] for entry in runs})
+    per_build = max(1, args.jobs // len(names))
+    with concurrent.futures.ThreadPoolExecutor(max_workers=len(names)) as pool:
+        binaries = dict(zip(names, pool.map(lambda name: build(name, args.out, per_build), names)))
 
     failed = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:

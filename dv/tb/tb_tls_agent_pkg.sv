@@ -111,6 +111,8 @@ package tb_tls_agent_pkg;
     tb_read reads[int];
     longint unsigned reads_done;
     longint unsigned reads_failed;
+    bit foreign_ok;  // completions for tags not in use are counted, not fatal
+    int unsigned foreign;
 
     function new();
       id = 0;
@@ -119,6 +121,8 @@ package tb_tls_agent_pkg;
       tag_limit = 256;
       reads_done = 0;
       reads_failed = 0;
+      foreign_ok = 0;
+      foreign = 0;
       foreach (tag_busy[i]) tag_busy[i] = 0;
     endfunction
 
@@ -142,6 +146,10 @@ package tb_tls_agent_pkg;
     endfunction
 
     function void take_cpl(tb_tlp t);
+      if (!tag_busy[t.tag()] && foreign_ok) begin
+        foreign++;
+        return;
+      end
       if (!tag_busy[t.tag()])
         $fatal(1, "[%0d] %s: completion for a tag not in use: %s", cycle, name, t.describe());
       if (reads.exists(t.tag())) take_read_cpl(reads[t.tag()], t);

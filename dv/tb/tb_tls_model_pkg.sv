@@ -63,7 +63,6 @@ package tb_tls_model_pkg;
   // Knobs set by tests and state published by the link BFM of one port.
   class tb_port_ctl;
     int unsigned index;
-    int unsigned lanes;
     tb_tlp send_q[$];
 
     // stimulus knobs
@@ -75,7 +74,7 @@ package tb_tls_model_pkg;
     int unsigned partner_hdr[3];
     int unsigned partner_data[3];
     int unsigned return_delay_max;  // cycles before a received TLP returns its credits
-    bit return_hold;  // keep every received TLP's credits
+    longint unsigned hold_until;  // keep every received TLP's credits until this cycle
     bit np_hold;  // keep non-posted credits only
     int unsigned pm_accept_pct;
     int unsigned pm_delay_max;
@@ -90,9 +89,11 @@ package tb_tls_model_pkg;
     bit fc_init_ready;
     bit in_reset;
     bit rx_busy;  // a TLP is being sent into the switch
+    int unsigned abandoned;  // TLPs cut off in transmission by a reset
     bit pm_exit;
     int unsigned pm_req;
     longint unsigned rest_cycle;  // last cycle the link was in L1 or down
+    longint unsigned low_since;  // cycle the link last entered L0s or L1
 
     // credits of the switch at this port
     int unsigned sw_values_seen;
@@ -118,7 +119,6 @@ package tb_tls_model_pkg;
 
     function new(int unsigned port);
       index = port;
-      lanes = (port == 0) ? 8 : 4;
       idle_pct = 0;
       err_pct = 0;
       ready_pct = 100;
@@ -129,7 +129,7 @@ package tb_tls_model_pkg;
         partner_data[c] = 0;
       end
       return_delay_max = 0;
-      return_hold = 0;
+      hold_until = 0;
       np_hold = 0;
       pm_accept_pct = 100;
       pm_delay_max = 2;
@@ -142,9 +142,11 @@ package tb_tls_model_pkg;
       fc_init_ready = 0;
       in_reset = 1;
       rx_busy = 0;
+      abandoned = 0;
       pm_exit = 0;
       pm_req = 0;
       rest_cycle = 0;
+      low_since = 0;
       clear_switch_credits();
       rx_offered = 0;
       rx_taken = 0;
@@ -237,7 +239,7 @@ package tb_tls_model_pkg;
         69: return 32'h0000_2000;
         80: return 32'h0001_000b;
         81: return 32'h0241_0001;
-        82: return 32'h0110_0c08;
+        82: return up ? 32'h0110_0c10 : 32'h0110_0810;
         83: return weight_reset(0);
         84: return weight_reset(1);
         86: return credit_word(0);
@@ -406,9 +408,13 @@ package tb_tls_model_pkg;
       return addr >= io_base() && addr <= io_limit();
     endfunction
 
-    // A secondary bus of zero marks a bridge that enumeration has not reached yet.
+    // A secondary bus of zero, or one above the subordinate bus, claims no bus.
+    function bit claims_bus();
+      return sec_bus() != 0 && sec_bus() <= sub_bus();
+    endfunction
+
     function bit bus_in_range(bit [7:0] bus);
-      return sec_bus() != 0 && bus >= sec_bus() && bus <= sub_bus();
+      return claims_bus() && bus >= sec_bus() && bus <= sub_bus();
     endfunction
   endclass
 
@@ -424,6 +430,7 @@ package tb_tls_model_pkg;
     bit [15:0] order_id;  // requester ID, or completer ID of a completion
     bit behind_only;  // collected message: later TLPs of its source may pass it
     bit optional;  // may be lost to a reset
+    int reset_answer;  // UR owed for a request queued at this port's reset, or -1
     longint unsigned sop_cycle;
     longint unsigned eop_cycle;
   endclass
@@ -448,6 +455,8 @@ package tb_tls_model_pkg;
     int unsigned lat_limit;  // fail on a sample above this, zero to only report
     bit verbose;
     bit dry;  // record outcomes only, for the decode-window check
+    bit live_prev[MAX_PORTS];
+    longint unsigned live_change[MAX_PORTS];  // last cycle a downstream port went down or up
     string dry_outcome;
     // Register state before the most recent write that routing sees, for downstream decode.
     tb_bridge shadow[MAX_PORTS];
@@ -459,6 +468,8 @@ package tb_tls_model_pkg;
         shadow[p] = new(p);
         port[p] = new(p);
         ack_owed[p] = 0;
+        live_prev[p] = 0;
+        live_change[p] = 0;
         for (int x = 0; x < 4; x++) intx_port[p][x] = 0;
       end
       for (int x = 0; x < 4; x++) intx_up[x] = 0;
@@ -478,8 +489,9 @@ package tb_tls_model_pkg;
     endfunction
 
     // IDS
+    // Zero until a Type 0 write has been captured
     function bit [15:0] up_id();
-      return {bridge[0].pri_bus(), bridge[0].captured_dev, 3'b000};
+      return {bridge[0].captured_bus, bridge[0].captured_dev, 3'b000};
     endfunction
 
     function bit [15:0] bridge_id(int unsigned p);
@@ -495,7 +507,7 @@ package tb_tls_model_pkg;
     // Downstream port whose link is up and that is not in reset
     function bit port_live(int unsigned p);
       if (p == 0) return 1;
-      return port[p].link_up && !port[p].in_reset && !bridge[p].sbr();
+      return port[p].link_up && !port[p].in_reset && !bridge[p].sbr() && !bridge[0].sbr();
     endfunction
 
     // WHOLE-SWITCH RESET
@@ -507,7 +519,10 @@ package tb_tls_model_pkg;
         shadow[p].reset(with_sticky);
         ack_owed[p] = 0;
         for (int x = 0; x < 4; x++) intx_port[p][x] = 0;
-        foreach (pend[p][i]) pend[p][i].optional = 1;
+        foreach (pend[p][i]) begin
+          pend[p][i].optional = 1;
+          pend[p][i].reset_answer = -1;
+        end
       end
       for (int x = 0; x < 4; x++) intx_up[x] = 0;
       ack_pending = 0;
@@ -626,6 +641,7 @@ package tb_tls_model_pkg;
       e.order_id = t.is_cpl() ? t.completer_id() : t.requester_id();
       e.behind_only = behind_only;
       e.optional = 0;
+      e.reset_answer = -1;
       e.sop_cycle = (origin != null) ? origin.sop_cycle : cycle;
       e.eop_cycle = cycle;
       if (src == GEN_SRC || behind_only) generated++;
@@ -663,7 +679,8 @@ package tb_tls_model_pkg;
           req.tag(),
           count,
           lower,
-          payload
+          payload,
+          k == K_MRDLK
       );
       c.set_tc(req.tc());
       c.set_attr(req.dw[0][13], req.dw[0][12], req.dw[0][18]);
@@ -673,20 +690,41 @@ package tb_tls_model_pkg;
     function void answer(tb_tlp req, int unsigned p, tb_err_e code);
       log_error(p, code, req);
       if (req.cls() == TB_NP) begin
-        tb_tlp c = switch_cpl(req, p, (code == E_CA) ? STATUS_CA : STATUS_UR, 0, 0);
+        tb_tlp c = switch_cpl(req, p, (code inside {E_CA, E_ACS}) ? STATUS_CA : STATUS_UR, 0, 0);
         void'(expect_tlp(c, p, GEN_SRC, req, 0));
       end
     endfunction
 
-    function void forward(tb_tlp t, int unsigned egress);
-      tb_tlp copy = t.copy();
+    // A TLP whose first beat came within a few cycles of the egress port going down or coming
+    // back may meet either state, so both of its outcomes are accepted.
+    function void forward(tb_tlp t, int unsigned egress, tb_tlp shape = null);
+      tb_tlp copy = (shape != null) ? shape : t.copy();
+      bit unsure = (egress != 0) && (live_change[egress] + 4 >= t.sop_cycle);
+      tb_expect e;
+      if (unsure && t.cls() == TB_NP && !dry) begin
+        tb_expect u = expect_tlp(switch_cpl(t, t.src, STATUS_UR, 0, 0), t.src, GEN_SRC, t, 0);
+        u.optional = 1;
+      end
       if (egress != 0 && !port_live(egress)) begin
-        if (t.cls() == TB_NP) answer(t, t.src, E_UR);
+        if (unsure) drops[E_NONE]++;
+        else if (t.cls() == TB_NP) answer(t, t.src, E_UR);
         else if (t.cls() == TB_P) log_error(t.src, E_UR, t);
         else drops[E_NONE]++;
         return;
       end
-      void'(expect_tlp(copy, egress, t.src, t, 0));
+      e = expect_tlp(copy, egress, t.src, t, 0);
+      if (unsure) e.optional = 1;
+    endfunction
+
+    // Called every cycle to note when a downstream port goes down or comes back
+    function void track_liveness();
+      for (int p = 1; p < NUM_PORTS; p++) begin
+        bit live = port_live(p);
+        if (live != live_prev[p]) begin
+          live_change[p] = cycle;
+          live_prev[p]   = live;
+        end
+      end
     endfunction
 
     function bit malformed(tb_tlp t, int unsigned s);
@@ -778,7 +816,7 @@ package tb_tls_model_pkg;
       if (t.kind() inside {K_CFGRD0, K_CFGWR0}) begin
         if (fn != 0) answer(t, 0, E_UR);
         else begin
-          if (write) begin
+          if (write && !t.ep()) begin
             bridge[0].captured_bus = bus;
             bridge[0].captured_dev = dev;
           end
@@ -792,12 +830,11 @@ package tb_tls_model_pkg;
         return;
       end
       for (int p = 1; p < NUM_PORTS; p++) begin
-        if (bridge[p].sec_bus() != 0 && bus == bridge[p].sec_bus()) begin
+        if (bridge[p].claims_bus() && bus == bridge[p].sec_bus()) begin
           if (dev == 0) begin
             tb_tlp conv = t.copy();
             conv.dw[0][24] = 1'b0;
-            if (!port_live(p)) answer(t, 0, E_UR);
-            else void'(expect_tlp(conv, p, 0, t, 0));
+            forward(t, p, conv);
           end else answer(t, 0, E_UR);
           return;
         end
@@ -816,7 +853,9 @@ package tb_tls_model_pkg;
       tb_expect e;
       bit [31:0] mask;
       bit [31:0] value;
-      if (write) begin
+      if (write && t.ep()) begin
+        answer(t, 0, E_UR);
+      end else if (write) begin
         cfg_write(func, r, t.first_be(), byte_swap(t.data(0)));
         c = switch_cpl(t, 0, STATUS_SC, 0, 0, func);
         void'(expect_tlp(c, 0, GEN_SRC, t, 0));
@@ -950,8 +989,7 @@ package tb_tls_model_pkg;
                 switch_cpl(e.tlp, e.src, STATUS_UR, 0, 0), e.src, GEN_SRC, null, 0
             );
             u.optional = 1;
-            // the port that completes it may be either bridge, so the completer ID is free
-            u.mask = '{32'hffff_ffff, 32'h0000_ffff, 32'hffff_ffff};
+            u.reset_answer = p;
           end
         end
       end
@@ -981,7 +1019,7 @@ package tb_tls_model_pkg;
     // A downstream TLP decoded while a recent write may still be invisible to it
     // Both register states must give one outcome, or the test itself is ambiguous.
     function void predict_checked(tb_tlp t);
-      if (t.src != 0 && cycle < last_write_cycle + 16) begin
+      if (t.src != 0 && t.sop_cycle < last_write_cycle + 16) begin
         bit [31:0] saved[MAX_PORTS][int];
         string outcome_new;
         string outcome_old;
@@ -1104,14 +1142,40 @@ package tb_tls_model_pkg;
       return n;
     endfunction
 
-    // Held TLPs that must wake an egress
-    function bit holds_for(int unsigned egress);
-      foreach (pend[egress][i])
-      if (!pend[egress][i].optional && pend[egress][i].eop_cycle < cycle) return 1;
-      return 0;
+    // A held TLP whose first beat entered more than the exit bound ago
+    // A TLP that met an outstanding request may see the state entered first, and then the port
+    // leaves it at once, which is taken as within four cycles of the entry.
+    function tb_expect wake_overdue(int unsigned egress);
+      longint unsigned entry_limit = port[egress].low_since + 4;
+      foreach (pend[egress][i]) begin
+        if (!pend[egress][i].optional && cycle > pend[egress][i].sop_cycle + EXIT_BOUND &&
+            cycle > entry_limit)
+          return pend[egress][i];
+      end
+      return null;
+    endfunction
+
+    // Only a request cut off in transmission may go without its UR at a port reset.
+    function void check_reset_answers();
+      int unsigned missing[MAX_PORTS];
+      for (int p = 0; p < NUM_PORTS; p++) missing[p] = 0;
+      for (int p = 0; p < NUM_PORTS; p++)
+      foreach (pend[p][i]) if (pend[p][i].reset_answer >= 0) missing[pend[p][i].reset_answer]++;
+      for (int p = 1; p < NUM_PORTS; p++) begin
+        if (missing[p] > port[p].abandoned)
+          $fatal(
+              1,
+              "[%0d] reset: %0d requests queued for port %0d got no UR completion",
+              cycle,
+              missing[p] - port[p].abandoned,
+              p
+          );
+        port[p].abandoned = 0;
+      end
     endfunction
 
     function void drop_optional();
+      check_reset_answers();
       for (int p = 0; p < NUM_PORTS; p++) begin
         tb_expect keep[$];
         foreach (pend[p][i]) if (!pend[p][i].optional) keep.push_back(pend[p][i]);

@@ -61,6 +61,7 @@ module tb_tls_port
   endclass
 
   tb_port_ctl ctl;
+  bit trace;  // +trace prints every beat and power handshake of the port
 
   // receive side state
   tb_tlp rx_tlp;
@@ -105,7 +106,8 @@ module tb_tls_port
   logic [1:0] prev_pm_req;
 
   initial begin
-    ctl = null;
+    ctl   = null;
+    trace = $test$plusargs("trace");
     wait (env != null);
     ctl = env.model.port[PORT];
   end
@@ -246,6 +248,27 @@ module tb_tls_port
       tx_hold = 0;
     end else if (ctl != null) begin
 
+      if (trace && (tx_valid || rx_valid))
+        $display(
+            "[%0d] port %0d rx v%0d r%0d s%0d e%0d n%0d err%0d %08h tx v%0d r%0d s%0d e%0d n%0d p%0d %08h",
+            cycle,
+            PORT,
+            rx_valid,
+            rx_ready,
+            rx_sop,
+            rx_eop,
+            rx_dw_count,
+            rx_err,
+            rx_data[31:0],
+            tx_valid,
+            tx_ready,
+            tx_sop,
+            tx_eop,
+            tx_dw_count,
+            tx_poison,
+            tx_data[31:0]
+        );
+
       // handshake rules
       if (tx_hold && !port_in_reset()) begin
         if (!tx_valid)
@@ -272,6 +295,7 @@ module tb_tls_port
 
       // a TLP in flight is abandoned by a reset of the port
       if (tx_in && (port_in_reset() || !fc_init_ready) && !tx_valid) begin
+        ctl.abandoned++;
         tx_in = 0;
         tx_tlp = null;
         tx_offered = 0;
@@ -404,7 +428,7 @@ module tb_tls_port
       // release consumed TLPs
       for (int i = 0; i < returns.size(); i++) begin
         automatic tb_credit_return r = returns[i];
-        if (r.due <= cycle && !ctl.return_hold && !(ctl.np_hold && r.cls == 1)) begin
+        if (r.due <= cycle && cycle >= ctl.hold_until && !(ctl.np_hold && r.cls == 1)) begin
           my_alloc_hdr[r.cls] = (my_alloc_hdr[r.cls] + 1) & 8'hff;
           my_alloc_data[r.cls] = (my_alloc_data[r.cls] + r.data) & 12'hfff;
           my_dirty[r.cls] = !my_infinite;
@@ -528,6 +552,16 @@ module tb_tls_port
       pm_refuse <= 1'b0;
       hot_reset <= (PORT == 0) && ctl.hot_reset_drive;
 
+      if (trace && (pm_req != 0 || pm_exit || link_state != 3'(LINK_L0)))
+        $display(
+            "[%0d] port %0d link %0d pm_req %0d pm_exit %0d",
+            cycle,
+            PORT,
+            link_state,
+            pm_req,
+            pm_exit
+        );
+
       // power request rules
       if (pm_req == 2'd3) $fatal(1, "[%0d] port %0d: pm_req 3", cycle, PORT);
       if (pm_req != 0 && prev_pm_req == 0 && link_up) check_request();
@@ -561,6 +595,9 @@ module tb_tls_port
       end else begin
         power_step();
       end
+      if (link_state inside {3'(LINK_L0S), 3'(LINK_L1)} &&
+          !(ctl.link_state inside {LINK_L0S, LINK_L1}))
+        ctl.low_since = cycle;
       ctl.link_up = link_up;
       ctl.link_state = link_state;
       if (!link_up || link_state == 3'(LINK_L1)) ctl.rest_cycle = cycle;

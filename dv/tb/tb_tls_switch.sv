@@ -1,4 +1,4 @@
-// Top-level testbench of the switch with its port models, agents and tests.
+// Top-level testbench of the switch: the design, one link model per port and the checker.
 
 module tb_tls_switch;
   import tb_tls_tlp_pkg::*;
@@ -223,21 +223,22 @@ module tb_tls_switch;
     cycle++;
     if (env != null && model != null) begin
       env.step();
+      model.track_liveness();
       for (int p = 0; p < NUM_PORTS; p++) begin
         automatic tb_port_ctl c = model.port[p];
+        automatic tb_expect   late = model.wake_overdue(p);
         if (c.link_up && (c.link_state == LINK_L0S || c.link_state == LINK_L1) && !c.pm_exit &&
-            model.holds_for(
-                p
-            )) begin
+            late != null) begin
           exit_wait[p]++;
-          if (exit_wait[p] > EXIT_BOUND)
+          if (exit_wait[p] > 1)
             $fatal(
                 1,
-                "[%0d] power: port %0d stays in state %0d for %0d cycles with a TLP held for it",
+                "[%0d] power: port %0d in state %0d without pm_exit, %0d cycles after %s entered",
                 cycle,
                 p,
                 c.link_state,
-                exit_wait[p]
+                cycle - late.sop_cycle,
+                late.tlp.describe()
             );
         end else exit_wait[p] = 0;
       end

@@ -767,6 +767,9 @@ package tb_tls_test_pkg;
         int unsigned kind = rand_range(0, 9);
         tb_requester r = (src == 0) ? root.req : env.ep[src].req;
         bit [63:0] region;
+        // now and then a partner stops returning credits for a while
+        if (i % 500 == 499)
+          model.port[rand_range(0, NUM_DSP)].hold_until = cycle + rand_range(100, 2000);
         if (dst == src) dst = (dst + 1) % NUM_PORTS;
         // each requester owns a slice of each target, written and read only by itself
         if (dst == 0) region = (chance(50) ? HOST_LOW : HOST_HIGH) + 64'h1_0000 * src;
@@ -783,8 +786,13 @@ package tb_tls_test_pkg;
             if (src == 0) begin
               bit [31:0] value;
               bridge_rd(rand_range(0, NUM_DSP), rand_range(0, 36), value);
-            end else begin
+            end else if (chance(50)) begin
               model.port[src].send(make_msg(ROUTE_RC, CODE_VENDOR0, r.id));
+            end else if (src <= 4) begin
+              // INTA of ports 1 to 4 maps to four different upstream wires, so the port that
+              // changes a wire is known whatever order the ports' messages take effect in
+              model.port[src].send(
+                  make_msg(ROUTE_LOCAL, chance(50) ? CODE_ASSERT_INTA : CODE_DEASSERT_INTA, r.id));
             end
           end
           default: begin
@@ -814,7 +822,7 @@ package tb_tls_test_pkg;
       settle();
       attr_pct = 30;
       root.req.tag_limit = 1024;
-      random_request(2000);
+      random_request(8000);
       wait_reads(root.req);
       for (int p = 1; p < NUM_PORTS; p++) wait_reads(env.ep[p].req);
     endtask
@@ -876,7 +884,7 @@ package tb_tls_test_pkg;
       settle();
       random_knobs(0);
       for (int p = 0; p < NUM_PORTS; p++) model.port[p].err_pct = 15;
-      random_request(1000);
+      random_request(4000);
       wait_reads(root.req);
       for (int p = 1; p < NUM_PORTS; p++) wait_reads(env.ep[p].req);
       for (int p = 0; p < NUM_PORTS; p++) model.port[p].err_pct = 0;
@@ -967,8 +975,9 @@ package tb_tls_test_pkg;
       end
       for (int p = 0; p < NUM_PORTS; p++) bridge_wr(p, 22, 32'h0000_0003);
       settle();
-      for (int k = 0; k < 40; k++) begin
-        random_request(4);
+      attr_pct = 20;
+      for (int k = 0; k < 400; k++) begin
+        random_request(rand_range(1, 12));
         wait_cycles(rand_range(0, 120));
       end
       wait_reads(root.req);
@@ -981,16 +990,23 @@ package tb_tls_test_pkg;
       enumerate();
       settle();
 
-      // INTx virtual wires of every port, each asserted and released
-      for (int p = 1; p < NUM_PORTS; p++) begin
-        int unsigned x = rand_range(0, 3);
-        model.port[p].send(make_msg(ROUTE_LOCAL, CODE_ASSERT_INTA + 8'(x), env.ep[p].req.id));
+      // INTx wires: INTA of ports 1 to 4 drives four distinct upstream wires, and the
+      // other wires join only once those are set, so every upstream change has one cause
+      for (int p = 1; p < NUM_PORTS && p <= 4; p++) begin
+        model.port[p].send(make_msg(ROUTE_LOCAL, CODE_ASSERT_INTA, env.ep[p].req.id));
         wait_cycles(rand_range(0, 30));
       end
-      wait_cycles(100);
-      for (int p = 1; p < NUM_PORTS; p++) begin
-        for (int x = 0; x < 4; x++)
-        model.port[p].send(make_msg(ROUTE_LOCAL, CODE_DEASSERT_INTA + 8'(x), env.ep[p].req.id));
+      drain();
+      for (int p = 1; p < NUM_PORTS; p++)
+        for (int x = 1; x < 4; x++)
+          model.port[p].send(make_msg(ROUTE_LOCAL, CODE_ASSERT_INTA + 8'(x), env.ep[p].req.id));
+      drain();
+      for (int p = 1; p < NUM_PORTS; p++)
+        for (int x = 1; x < 4; x++)
+          model.port[p].send(make_msg(ROUTE_LOCAL, CODE_DEASSERT_INTA + 8'(x), env.ep[p].req.id));
+      drain();
+      for (int p = 1; p < NUM_PORTS && p <= 4; p++) begin
+        model.port[p].send(make_msg(ROUTE_LOCAL, CODE_DEASSERT_INTA, env.ep[p].req.id));
         wait_cycles(rand_range(0, 30));
       end
       drain();
@@ -1023,6 +1039,34 @@ package tb_tls_test_pkg;
       end
     endtask
 
+    // A wire pulsed behind queued writes changes the upstream wire twice
+    task test_intx_pulse();
+      tb_requester r = env.ep[1].req;
+      enumerate();
+      settle();
+      model.port[0].ready_pct = 30;
+      for (int k = 0; k < 8; k++) begin
+        bit [7:0] first = (k % 2 == 0) ? CODE_ASSERT_INTA : CODE_DEASSERT_INTA;
+        bit [7:0] second = (k % 2 == 0) ? CODE_DEASSERT_INTA : CODE_ASSERT_INTA;
+        if (k == 4) begin
+          model.port[1].send(make_msg(ROUTE_LOCAL, CODE_ASSERT_INTA, r.id));
+          drain();
+        end
+        if (k >= 4) begin
+          first  = (k % 2 == 0) ? CODE_DEASSERT_INTA : CODE_ASSERT_INTA;
+          second = (k % 2 == 0) ? CODE_ASSERT_INTA : CODE_DEASSERT_INTA;
+        end
+        // the root stops returning credits, so the pair waits behind the writes
+        model.port[0].hold_until = cycle + 400;
+        for (int w = 0; w < 6; w++) mem_write(1, r.id, HOST_LOW + 64'h400 * w, MPS_BYTES);
+        model.port[1].send(make_msg(ROUTE_LOCAL, first, r.id));
+        wait_cycles(rand_range(0, 60));
+        model.port[1].send(make_msg(ROUTE_LOCAL, second, r.id));
+        drain();
+      end
+      model.port[1].send(make_msg(ROUTE_LOCAL, CODE_DEASSERT_INTA, r.id));
+    endtask
+
     // A downstream window moved while the root and the endpoints keep sending
     task test_window_move();
       int unsigned p = 1;
@@ -1049,6 +1093,71 @@ package tb_tls_test_pkg;
       bridge_wr(p, 8, window_reg(bar0[p], bar0[p] + WINDOW_BYTES - 1));
       settle();
       mem_read(0, root.req, bar0[p] + 64'h100, 64);
+    endtask
+
+    // D3hot at one downstream bridge: memory traffic through it is UR, configuration passes
+    task test_d3hot();
+      int unsigned p = 2;
+      int unsigned tag;
+      bit [31:0] value;
+      tb_requester r = env.ep[p].req;
+      enumerate();
+      settle();
+      bridge_wr(p, 17, 32'h0000_0003);
+      settle();
+      get_tag(root.req, tag);
+      model.port[0].send(make_mem(0, bar0[p] + 64'h80, 2, 4'hf, 4'hf, ROOT_ID, 10'(tag)));
+      expect_status(root.req, tag, STATUS_UR, "read into a bridge in D3hot");
+      mem_write(0, ROOT_ID, bar0[p] + 64'h100, 32);
+      cfg_rd(ep_target(p), 0, value);
+      get_tag(r, tag);
+      model.port[p].send(make_mem(0, HOST_LOW + 64'h80, 1, 4'hf, 4'h0, r.id, 10'(tag)));
+      expect_status(r, tag, STATUS_UR, "read entering through a bridge in D3hot");
+      model.port[p].send(make_msg(ROUTE_RC, CODE_PM_PME, r.id));
+      mem_write(0, ROOT_ID, bar0[1] + 64'h100, 32);
+      drain();
+      bridge_rd(p, 17, value);
+      bridge_wr(p, 17, 32'h0000_0000);
+      settle();
+      mem_write(0, ROOT_ID, bar0[p] + 64'h100, 32);
+      mem_read(0, root.req, bar0[p] + 64'h100, 32);
+    endtask
+
+    // ACS source validation and peer redirects at one downstream bridge
+    task test_acs();
+      int unsigned p = 1;
+      int unsigned q = 2;
+      int unsigned tag;
+      bit [31:0] value;
+      tb_requester r = env.ep[p].req;
+      enumerate();
+      settle();
+      bridge_wr(p, 85, 32'h0000_0001);
+      settle();
+      get_tag(r, tag);
+      model.port[p].send(make_mem(0, HOST_LOW, 1, 4'hf, 4'h0, 16'hee00, 10'(tag)));
+      expect_status(r, tag, STATUS_CA, "read with a foreign requester bus");
+      model.port[p].send(make_mem(1, HOST_LOW, 1, 4'hf, 4'h0, 16'hee00, 0, '{32'h1}));
+      mem_write(p, r.id, HOST_LOW + 64'h100, 64);
+      drain();
+
+      // peer requests and completions redirected to the root, which answers the read itself
+      bridge_wr(p, 85, 32'h0000_0002);
+      bridge_wr(q, 85, 32'h0000_0004);
+      settle();
+      mem_write(p, r.id, bar0[q] + 64'h1000, 64);
+      mem_read(p, r, bar0[q] + 64'h1000, 64);
+      root.req.foreign_ok = 1;
+      model.port[q].send(make_cpl(STATUS_SC, env.ep[q].req.id, r.id, 10'h40, 4, 0, '{32'h5}));
+      drain();
+      if (root.req.foreign != 1) $fatal(1, "acs: redirected completion did not reach the root");
+      root.req.foreign_ok = 0;
+      bridge_wr(q, 85, 32'h0000_0000);
+      bridge_wr(p, 85, 32'h0000_0000);
+      settle();
+      mem_write(p, r.id, bar0[q] + 64'h2000, 64);
+      mem_read(p, r, bar0[q] + 64'h2000, 64);
+      for (int k = 65; k < 75; k++) bridge_rd(p, k, value);
     endtask
 
     // RESET TESTS
@@ -1191,6 +1300,7 @@ package tb_tls_test_pkg;
       // partner credits are advertised at link up, so finite ones are chosen before reset
       case (test_name)
         "random", "power_refuse": random_knobs(1);
+        "intx_pulse": model.port[0].set_partner_credits(4, 64, 4, 4, 8, 128);
         "order_np": begin
           model.port[0].set_partner_credits(8, 64, 2, 2, 8, 64);
           model.port[1].set_partner_credits(8, 64, 2, 2, 8, 64);
@@ -1209,6 +1319,9 @@ package tb_tls_test_pkg;
         "malformed": test_malformed();
         "msg": test_msg();
         "window_move": test_window_move();
+        "d3hot": test_d3hot();
+        "intx_pulse": test_intx_pulse();
+        "acs": test_acs();
         "random": test_random();
         "latency": test_latency();
         "throughput": test_throughput();

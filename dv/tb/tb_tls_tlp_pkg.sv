@@ -35,7 +35,6 @@ package tb_tls_tlp_pkg;
   localparam bit [2:0] ROUTE_LOCAL = 3'b100;
   localparam bit [2:0] ROUTE_GATHER = 3'b101;
 
-  localparam bit [7:0] CODE_UNLOCK = 8'h00;
   localparam bit [7:0] CODE_PM_PME = 8'h18;
   localparam bit [7:0] CODE_PME_TURN_OFF = 8'h19;
   localparam bit [7:0] CODE_PME_TO_ACK = 8'h1a;
@@ -257,11 +256,6 @@ package tb_tls_tlp_pkg;
       return dw[hdr_dws()+k];
     endfunction
 
-    // Bus that ID routing looks at
-    function bit [7:0] route_bus();
-      if (is_cpl()) return dw[2][31:24];
-      return dw[2][31:24];
-    endfunction
 
     // Data credits at a receiver
     function int unsigned data_credits();

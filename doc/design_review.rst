@@ -1,0 +1,111 @@
+Design review
+=============
+
+The plan was reviewed three times by reviewers who had only the requirements
+and the plan, and who worked concrete cases through it. The first review
+covered the original architecture, the second added cases found by reading
+it again, and the third reviewed the revised plan (fixed credits, per-egress
+next-pointer stores, deferred error handling). Every fault below was shown
+with a failing case. The last column names the test, model run or check that
+covers it today. "None yet" means the fix is in the design but no test would
+fail without it, and such rows are also in the README's known issues.
+
+Tests are top-level tests of ``dv/tests/cases/regression.list`` unless they
+name a unit testbench or a Murphi model.
+
+Original plan
+-------------
+
+==  ==========================================================  ========  ===============================================  =========================
+#   Failing case                                                Severity  Fix                                              Covered by
+==  ==========================================================  ========  ===============================================  =========================
+1   TLPs to an empty bay queue at a down port forever and use    serious   TLPs for a down or resetting port end at         reset_link_down, ur
+    up the upstream credits                                               ingress, and a down port's egress keeps draining
+2   PME_Turn_Off overtakes a posted write queued for the same    serious   PME_Turn_Off travels through port 0's posted     power (PME_Turn_Off after
+    port, so the gathered PME_TO_Ack can precede the write                lists like any broadcast                         writes), no ordering check
+                                                                                                                           of the acknowledgement yet
+3   A cut-through TLP that fails on its last beat consumes       serious   a poisoned end refunds the egress credits, and   rx_err
+    partner credits for good and is counted twice at ingress              a discarded copy leaves the received count
+4   A discarded write waiting at a blocked egress holds its      serious   linked-list queues over header entries with      rx_err, tb_tls_credit
+    queue slot, so its replay overflows the queue                         spare entries, aborted heads dropped at once
+5   Credits re-advertised after a port reset while old           serious   no InitFC-ready and no receive until every old   reset_link_down,
+    entries are still buffered overflow the buffer                        entry is released                                reset_sbr, tb_tls_credit
+6   Writes left in a sleeping port's buffer leave a credit       serious   L1 needs an empty ingress buffer, and an owed    power
+    update pending that nothing wakes                                     credit update wakes the port
+7   A read behind a stream of writes starves                     serious   class rotation over P, Cpl and NP                order_np
+8   Static credits cover about half of a 1 us round trip         serious   see the third review, row 12: loans were         none yet (known issue)
+                                                                          dropped and the miss is listed
+9   A port reset acts on INTx and PME_TO_Ack at once and lets    serious   a reset marker in the port's posted list         none yet (reset marker
+    them pass the port's queued writes                                    applies them in order                            not built)
+10  The downstream writer starves readers of its own buffer      serious   readers have priority at downstream ports,       throughput (upstream
+                                                                          with a holding register for the writer           egress), tb_tls_credit
+11  The last active port's L1 entry leaves too little of the     serious   the upstream timer runs from switch idle in      power (worst 19 cycles)
+    32-cycle budget                                                       parallel with the downstream timers
+12  Latency budget missed two stages                             minor     recounted at 12 and 14 cycles                    latency
+13  Queues sized to credits need 31k to 107k flops               minor     linked lists over header entries                 tb_tls_order
+14  The 128-byte build needs more header entries than fixed      minor     header stores sized from the configuration       smoke, enum and random
+    stores hold                                                           struct                                           at n4_mps128
+15  A one-word TLP from one queue needs three cycles             minor     next head prefetched                             tb_tls_order (one pop
+                                                                                                                           every cycle per list)
+==  ==========================================================  ========  ===============================================  =========================
+
+Second reading
+--------------
+
+==  ==========================================================  ========  ===============================================  =========================
+#   Failing case                                                Severity  Fix                                              Covered by
+==  ==========================================================  ========  ===============================================  =========================
+1   An IDO completion waits only for writes of the host's ID     serious   a completion's IDO key is its completer ID,      order_msg model,
+    and passes its own device's earlier write                             looked up among the requester IDs of earlier P   tb_tls_order
+2   Three egresses reading one downstream buffer keep a bank     serious   a word that waited one cycle is written with     tb_tls_credit
+    busy, and the holding register is overrun                             priority and the read retries
+3   A bit error in a header is logged as malformed, and the      serious   logging, answers and credit return of a dropped  rx_err
+    replay rule conflicts with the credit return                          TLP wait for its last beat, and a TLP with the
+                                                                          RX error flag is discarded silently
+4   Loans stay with an idle type and starve the active one,      serious   loans removed, fixed credits per type            tb_tls_credit (credits
+    and credits never return to their advertised values                                                                    back at idle)
+5   Slots of Max_Payload_Size leave half the buffer unused for   serious   not built: payload is still one slot per TLP     none yet (known issue)
+    128-byte TLPs
+6   PME_Turn_Off with no live downstream port is never           serious   not built: the rule is in the specification      none yet (known issue)
+    acknowledged
+==  ==========================================================  ========  ===============================================  =========================
+
+Revised plan
+------------
+
+==  ==========================================================  ========  ===============================================  =========================
+#   Failing case                                                Severity  Fix                                              Covered by
+==  ==========================================================  ========  ===============================================  =========================
+1   A TLP that arrives longer than its header says leaves        serious   the last word of an entry is read only after     tb_tls_credit (long
+    clean and is released before its last beat                            the ingress finished it, and words past the      TLPs)
+                                                                          length are not written
+2   Failed copies and digest-carrying atomics take more slots    serious   spare slots, NP data credits equal to NP slots,  tb_tls_credit (out of
+    than header credits bound                                             receive stalls when no entry or slot is free     slots and entries)
+3   A port reset during reception leaves an egress waiting for   serious   the buffer ends the open entry as failed, and    reset_link_down
+    the rest of a cut-through TLP                                         complete TLPs drain before the clear
+4   NP requests queued for a port that resets get no             serious   not built: they are released without a           none yet (known issue)
+    completion                                                            completion
+5   A TLP starts while an L1 request is outstanding and sits     serious   the egress is held from the request until the    power, power_refuse
+    half sent in L1                                                       answer, and work arriving meanwhile is held
+6   An egress lock survives a port reset                         serious   a port reset clears the lock                     none yet
+7   A TLP behind a configuration write is routed with the old    serious   words behind a configuration request wait ahead  cfg
+    registers                                                             of the routing stage until the answer
+8   A configuration write that ends with the RX error flag is    serious   configuration requests are issued only for       none yet
+    applied                                                               requests without the flag
+9   Six-bit received data credits lose the credits of long       serious   received credits counted in 9 bits               tb_tls_credit
+    malformed TLPs
+10  The arbiter picks a source before checking credits, so a     serious   only sources with an eligible head that passes   order_np
+    blocked request of one source holds another's writes                  the credit check compete
+11  Cut-through from a slower port cannot keep the transmit      serious   the transmit stream may have idle cycles inside  latency, mem_up
+    stream unbroken inside a TLP                                          a TLP, as the receive stream may
+12  Fixed per-type credits cover about half of a 1 us round      serious   not fixed: sharing the buffer again needs a      none (known issue)
+    trip                                                                  scheme that cannot strand credits
+13  The configuration-write timing rule fails for a downstream   minor     the rule counts from the cycle a TLP's first     none yet
+    TLP whose second beat comes late                                      256 bits are complete
+14  The upstream bridge ID is defined two ways                   minor     one definition, the captured bus and device      enum, cfg
+==  ==========================================================  ========  ===============================================  =========================
+
+The queue pipeline model (``make model``) shows one race of its own: a link
+into a list whose only entry is popped in the same cycle must load the head
+directly. With that bypass removed the model fails its invariants. The unit
+testbench of the ordering queues requires that race to be reached.
