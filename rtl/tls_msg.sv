@@ -43,7 +43,7 @@ module tls_msg
   logic [4:0] cfg_device;
   tls_id_t cfg_completer_id;
 
-  assign cfg_type = cpl_req_word_i[0][28:24];
+  assign cfg_type   = cpl_req_word_i[0][28:24];
   assign cfg_device = cpl_req_word_i[0][87:83];
 
   always_comb begin
@@ -84,9 +84,15 @@ module tls_msg
   logic [NUM_PORTS-1:0][NUM_SEVERITIES-1:0] err_pending_q;
   logic ack_pending_q;
   logic [NUM_WIRES-1:0] intx_sent_q;  // wire levels last reported upstream
+  logic [NUM_WIRES-1:0] intx_level_q;
+  logic [NUM_WIRES-1:0][1:0] intx_changes_q;  // changes not yet reported, at most two
   logic [NUM_WIRES-1:0] intx_pending;
 
-  assign intx_pending = intx_level ^ intx_sent_q;
+  // A pulse shorter than the wait for egress 0 is still reported as Assert then Deassert,
+  // so up to two changes of a wire are kept. A third cancels the oldest pair.
+  for (genvar w = 0; w < NUM_WIRES; w++) begin : g_intx_pending
+    assign intx_pending[w] = intx_changes_q[w] != 2'd0;
+  end
 
   // SELECTION
   // Fixed priority: errors by severity, then PME_TO_Ack, then INTx A to D.
@@ -131,7 +137,7 @@ module tls_msg
       if (!select_valid && intx_pending[w]) begin
         select_valid = 1'b1;
         select_route = MSG_ROUTE_LOCAL;
-        select_code = (intx_level[w] ? MSG_ASSERT_INTA : MSG_DEASSERT_INTA) | 8'(w);
+        select_code = (intx_sent_q[w] ? MSG_DEASSERT_INTA : MSG_ASSERT_INTA) | 8'(w);
         select_id = bridge_id_i[0];
         intx_clear[w] = 1'b1;
       end
@@ -169,14 +175,24 @@ module tls_msg
     if (!rst_ni) begin
       err_pending_q <= '0;
       ack_pending_q <= 1'b0;
-      intx_sent_q   <= '0;
+      intx_sent_q <= '0;
+      intx_level_q <= '0;
+      intx_changes_q <= '0;
     end else begin
+      intx_level_q  <= intx_level;
       err_pending_q <= (err_pending_q & ~(load ? err_clear : '0)) | err_report_i;
       ack_pending_q <= (ack_pending_q && !(load && ack_clear)) || pme_to_ack_req_i;
       for (int w = 0; w < NUM_WIRES; w++) begin
         if (load && intx_clear[w]) begin
-          intx_sent_q[w] <= intx_level[w];
+          intx_sent_q[w] <= !intx_sent_q[w];
         end
+        case ({
+          intx_level[w] != intx_level_q[w], load && intx_clear[w]
+        })
+          2'b10: intx_changes_q[w] <= (intx_changes_q[w] == 2'd2) ? 2'd1 : intx_changes_q[w] + 2'd1;
+          2'b01: intx_changes_q[w] <= intx_changes_q[w] - 2'd1;
+          default: intx_changes_q[w] <= intx_changes_q[w];
+        endcase
       end
     end
   end
@@ -203,6 +219,13 @@ module tls_msg
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  for (genvar w = 0; w < NUM_WIRES; w++) begin : g_intx_assert
+    a_intx_accounted :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (intx_sent_q[w] ^ intx_changes_q[w][0]) == intx_level_q[w])
+    else $error("tls_msg: wire %0d level not accounted by its reported changes", w);
+  end
+
   a_msg_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       msg_valid_o && !msg_ready_i |=> msg_valid_o && $stable(
