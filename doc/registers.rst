@@ -475,12 +475,12 @@ Offset  Bits   Field                        Access  Reset
 0x154   0      ACS Source Validation        RW      0
 0x154   1      ACS P2P Request Redirect     RW      0
 0x154   2      ACS P2P Completion Redirect  RW      0
-0x158   7:0    Posted header credits        RO      CFG.up_ph (30) or CFG.dn_ph (14)
-0x158   19:8   Posted data credits          RO      CFG.up_pd (480) or CFG.dn_pd (224)
+0x158   7:0    Posted header credits        RO      CFG.up_ph (28) or CFG.dn_ph (12)
+0x158   19:8   Posted data credits          RO      CFG.up_pd (448) or CFG.dn_pd (192)
 0x15C   7:0    Non-posted header credits    RO      CFG.up_nph (16) or CFG.dn_nph (8)
-0x15C   19:8   Non-posted data credits      RO      CFG.up_npd (8) or CFG.dn_npd (8)
-0x160   7:0    Completion header credits    RO      CFG.up_cplh (30) or CFG.dn_cplh (14)
-0x160   19:8   Completion data credits      RO      CFG.up_cpld (480) or CFG.dn_cpld (224)
+0x15C   19:8   Non-posted data credits      RO      CFG.up_npd (4) or CFG.dn_npd (4)
+0x160   7:0    Completion header credits    RO      CFG.up_cplh (28) or CFG.dn_cplh (12)
+0x160   19:8   Completion data credits      RO      CFG.up_cpld (448) or CFG.dn_cpld (192)
 ======  =====  ===========================  ======  ========================================
 
 The timers count idle cycles of the core clock. The weight of source ``s``
