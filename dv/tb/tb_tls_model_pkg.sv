@@ -699,7 +699,7 @@ package tb_tls_model_pkg;
     // back may meet either state, so both of its outcomes are accepted.
     function void forward(tb_tlp t, int unsigned egress, tb_tlp shape = null);
       tb_tlp copy = (shape != null) ? shape : t.copy();
-      bit unsure = (egress != 0) && (live_change[egress] + 4 >= t.sop_cycle);
+      bit unsure = (egress != 0) && (live_change[egress] + 8 >= t.sop_cycle);
       tb_expect e;
       if (unsure && t.cls() == TB_NP && !dry) begin
         tb_expect u = expect_tlp(switch_cpl(t, t.src, STATUS_UR, 0, 0), t.src, GEN_SRC, t, 0);

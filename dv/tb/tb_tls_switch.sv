@@ -222,8 +222,8 @@ module tb_tls_switch;
   always @(negedge clk) begin
     cycle++;
     if (env != null && model != null) begin
-      env.step();
       model.track_liveness();
+      env.step();
       for (int p = 0; p < NUM_PORTS; p++) begin
         automatic tb_port_ctl c = model.port[p];
         automatic tb_expect   late = model.wake_overdue(p);
