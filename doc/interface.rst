@@ -449,8 +449,9 @@ capability.
   L1 or down. With the reset timer values and a partner that accepts within 4
   cycles, port 0 requests L1 within 32 cycles of the switch going idle.
 * A TLP for a port in L0s or L1, or a credit update owed by it, makes the
-  port assert ``pm_exit`` within 12 cycles of the TLP's first beat entering
-  the switch (the exit bound). Traffic entering a downstream port also wakes
+  port assert ``pm_exit`` within 12 cycles of the cycle the TLP's first 256
+  bits have entered the switch (the exit bound). Routing needs those bits,
+  which at a downstream port take two beats. Traffic entering a downstream port also wakes
   port 0. The TLP is held, never dropped. A
   downstream port leaving L1 also wakes port 0.
 * A TLP that arrives while a request is outstanding is held. If the partner

@@ -432,6 +432,7 @@ package tb_tls_model_pkg;
     bit optional;  // may be lost to a reset
     int reset_answer;  // UR owed for a request queued at this port's reset, or -1
     longint unsigned sop_cycle;
+    longint unsigned head_cycle;
     longint unsigned eop_cycle;
   endclass
 
@@ -643,6 +644,7 @@ package tb_tls_model_pkg;
       e.optional = 0;
       e.reset_answer = -1;
       e.sop_cycle = (origin != null) ? origin.sop_cycle : cycle;
+      e.head_cycle = (origin != null) ? origin.head_cycle : cycle;
       e.eop_cycle = cycle;
       if (src == GEN_SRC || behind_only) generated++;
       pend[egress].push_back(e);
@@ -1142,13 +1144,13 @@ package tb_tls_model_pkg;
       return n;
     endfunction
 
-    // A held TLP whose first beat entered more than the exit bound ago
+    // A held TLP whose first 256 bits entered more than the exit bound ago
     // A TLP that met an outstanding request may see the state entered first, and then the port
     // leaves it at once, which is taken as within four cycles of the entry.
     function tb_expect wake_overdue(int unsigned egress);
       longint unsigned entry_limit = port[egress].low_since + 4;
       foreach (pend[egress][i]) begin
-        if (!pend[egress][i].optional && cycle > pend[egress][i].sop_cycle + EXIT_BOUND &&
+        if (!pend[egress][i].optional && cycle > pend[egress][i].head_cycle + EXIT_BOUND &&
             cycle > entry_limit)
           return pend[egress][i];
       end

@@ -166,7 +166,12 @@ module tb_tls_port
       if (rx_valid) ctl.rx_offered++;
       if (rx_valid && rx_ready) begin
         ctl.rx_taken++;
-        if (rx_sop) rx_tlp.sop_cycle = cycle;
+        if (rx_sop) begin
+          rx_tlp.sop_cycle  = cycle;
+          rx_tlp.head_cycle = 0;
+        end
+        // The header can be routed once the first 256 bits are in: one upstream beat, two downstream.
+        if (rx_tlp.head_cycle == 0 && (PORT == 0 || rx_eop || !rx_sop)) rx_tlp.head_cycle = cycle;
         if (rx_eop) begin
           if (rx_err) begin
             automatic int unsigned c = rx_tlp.cls();

@@ -237,7 +237,7 @@ module tb_tls_switch;
                 cycle,
                 p,
                 c.link_state,
-                cycle - late.sop_cycle,
+                cycle - late.head_cycle,
                 late.tlp.describe()
             );
         end else exit_wait[p] = 0;

@@ -66,11 +66,13 @@ package tb_tls_tlp_pkg;
     bit [31:0] dw[$];  // header, payload and digest, first byte in bits 31:24
     int unsigned src;  // ingress port
     longint unsigned sop_cycle;  // first beat taken at ingress
+    longint unsigned head_cycle;  // first 256 bits taken at ingress
     bit inject_err;  // end the first transmission with rx_err
 
     function new();
       src = 0;
       sop_cycle = 0;
+      head_cycle = 0;
       inject_err = 0;
     endfunction
 
