@@ -181,6 +181,14 @@ Eligibility, per source and egress:
 * ``ACT_CPL_GEN`` entries sit in the Cpl list of the egress equal to their
   source and ``ACT_CONSUME`` entries in the P list of egress 0.
 
+The posted counters are modular, and an NP or Cpl that waits behind a blocked
+head while a long posted stream passes would see its stamp wrap. Each NP and
+Cpl list therefore counts, for its oldest entries, how many quarter-range
+steps of the P-popped counter they have seen. An entry that has seen two has
+waited long enough and is eligible, and a head stays eligible once it is.
+Table rows and the newest evicted P carry a flag that is cleared when that P
+is popped, so an old stamp is never compared after a wrap either.
+
 Crossbar
 --------
 

@@ -129,3 +129,9 @@ in control logic. They are test bugs for measuring the tests and never part
 of the design. Each is applied to a copy of the tree and run against the test
 named in its row. A mutant counts as killed only when that test fails by a
 check or the cycle watchdog. A build error or a wall-clock timeout is no kill.
+
+Continuous integration runs the mutants of the units whose own tests pass,
+the source buffer (m06 to m10) and the ordering queues (m11 to m14). All of
+them are killed except m13, which is waived as equivalent with the reason in
+``dv/mutants/waivers.tsv``. The mutants of the other units (m01 to m05 and
+m15 to m30) have not been run.

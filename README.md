@@ -105,14 +105,18 @@ outside continuous integration.
 * Every TLP longer than one word takes a whole Max_Payload_Size slot, so
   128-byte TLPs use half of the payload memory.
 * Non-posted requests queued for a downstream port when it resets are
-  released without the UR completion the specification requires.
+  released without the UR completion the specification requires. The three
+  `reset_sbr` runs fail for this reason and are listed in
+  `dv/tests/cases/known_failures.list`.
 * PME_Turn_Off with no live downstream port is never acknowledged, and the
   PME_TO_Ack collection cannot see which ports owe an acknowledgement.
 * Reset markers are not built, so a reset port's INTx wires are not released
   and its owed PME_TO_Ack is not counted in order.
 * The clock-enable target (95% off on idle ports) has no test yet.
 * No synthesis or timing run exists yet (`make synth`, `make pnr`), and no
-  SymbiYosys proofs or coverage measurement.
+  SymbiYosys proofs or coverage measurement. The Murphi models cover the
+  ordering rules and the queue pipeline, not L1 coordination.
+* `tls_cfg_bridge.sv` holds a little over 600 lines of logic in one module.
 * Only the mutants of the ordering queues and the source buffer run; those of
   the other units wait for unit tests of their own. Mutant m13 survives and
   is waived as equivalent (reason in `dv/mutants/waivers.tsv`).
