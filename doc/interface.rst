@@ -339,7 +339,8 @@ ingress all happen at its last beat.
 A TLP whose received length differs from its header, or that ends with
 ``rx_err``, may already be in transmission at one or more egresses. Each such
 egress ends it with ``tx_poison`` on its last beat, and its data is
-meaningless. An egress that had not started it sends nothing.
+meaningless. A TLP ended with ``tx_poison`` does not consume the partner's
+credits. An egress that had not started it sends nothing.
 
 Completions built by the switch
 -------------------------------
@@ -410,7 +411,8 @@ classes.
 A broadcast message from port 0 keeps its place among the posted requests of
 port 0 to each egress. Collected messages (INTx and PME_TO_Ack) take effect
 in order behind the posted requests of their port that went to port 0 before
-them.
+them. The messages the switch then sends are generated messages, so later
+TLPs of that port may pass them.
 
 Interrupts
 ----------
@@ -536,7 +538,11 @@ two egresses reading one source buffer     both complete, order between them
                                            free
 a TLP for a port and that port's L1 entry  held; the port enters L1 if the
                                            partner accepts and leaves it at once
-a TLP for a port and that port's reset     the reset outcome above
+a TLP for a port and that port's reset     the reset outcome above for a TLP
+                                           whose first 256 bits are complete
+                                           8 or more cycles after the reset
+                                           condition; an earlier one may be
+                                           forwarded or ended at ingress
 PME_Turn_Off and earlier posted writes     writes first
 to one port
 a PM_PME and PME_TO_Ack from one port      the PM_PME reaches port 0 first
