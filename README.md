@@ -30,8 +30,9 @@ the core. Software sees N+1 PCI-to-PCI bridges.
 
 ## Features
 
-Each item below runs in the top-level regression against the reference
-model.
+Each item below is exercised by the top-level regression against the
+reference model, or by the unit testbenches of the source buffer and the
+ordering queues.
 
 * Memory, I/O, configuration, completion and message TLPs forwarded
   cut-through, with split completions, peer-to-peer traffic, and
@@ -52,8 +53,9 @@ model.
 * Per-port ASPM with L0s and L1 entry timers and hysteresis, coordinated
   upstream L1, wake on traffic, and per-port datapath clock gates.
 * Resets: power-on, upstream link down and hot reset, and downstream link
-  down, Secondary Bus Reset and hot reset as port resets, each under
-  traffic.
+  down and Secondary Bus Reset as port resets, each tested under traffic
+  with an access right after it (Secondary Bus Reset with the known issue
+  below).
 * Builds with 2, 4 and 8 downstream ports and Max_Payload_Size of 128, 256
   and 512 bytes.
 
