@@ -185,14 +185,18 @@ def run(args):
         sys.exit("no mutant selected")
     waivers = read_waivers()
     not_killed = []
+    waived = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for row, verdict in pool.map(lambda item: run_one(item, args.out, args.timeout), rows):
             if verdict == "survived" and row["id"] in waivers:
                 verdict = f"survived, waived: {waivers[row['id']]}"
+                waived.append(row["id"])
             elif verdict != "killed":
                 not_killed.append(row["id"])
             print(f"{row['id']} {row['unit']:12} {row['file']}:{row['line']:5} {verdict}", flush=True)
-    print(f"{len(rows)} mutants, {len(rows) - len(not_killed)} killed, not killed: {' '.join(not_killed)}")
+    killed = len(rows) - len(not_killed) - len(waived)
+    print(f"{len(rows)} mutants, {killed} killed, waived: {' '.join(waived) or 'none'}, "
+          f"not killed: {' '.join(not_killed) or 'none'}")
     return 1 if not_killed else 0
 
 
