@@ -119,6 +119,8 @@ outside continuous integration.
   SymbiYosys proofs or coverage measurement. The Murphi models cover the
   ordering rules and the queue pipeline, not L1 coordination.
 * `tls_cfg_bridge.sv` holds a little over 600 lines of logic in one module.
+* Continuous integration took 14 minutes on an 8-core machine, over its
+  ten-minute aim. Most of it builds the testbench for the five builds.
 * Only the mutants of the ordering queues and the source buffer run; those of
   the other units wait for unit tests of their own. Mutant m13 survives and
   is waived as equivalent (reason in `dv/mutants/waivers.tsv`).
