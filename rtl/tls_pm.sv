@@ -51,24 +51,26 @@ module tls_pm
   localparam int unsigned DRAIN_CYCLES = 8;
   localparam int unsigned DRAIN_W = $clog2(DRAIN_CYCLES + 1);
 
-  logic [NUM_PORTS-1:0] closing_q;
   logic [NUM_PORTS-1:0][DRAIN_W-1:0] drain_count_q;
+  logic [NUM_PORTS-1:0] closing;
+
+  // A drain, once started, runs to the clear even if the condition goes away meanwhile.
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_closing
+    assign closing[p] = drain_count_q[p] != '0;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       port_rst_q <= {{(NUM_PORTS - 1) {1'b1}}, 1'b0};
-      closing_q <= '0;
       drain_count_q <= '0;
     end else begin
       for (int unsigned p = 0; p < NUM_PORTS; p++) begin
         if (port_rst_q[p]) begin
           port_rst_q[p] <= port_rst_d[p];
-        end else if (closing_q[p] || port_rst_d[p]) begin
-          closing_q[p] <= 1'b1;
+        end else if (closing[p] || port_rst_d[p]) begin
           drain_count_q[p] <= drain_count_q[p] + 1'b1;
           if (32'(drain_count_q[p]) == DRAIN_CYCLES - 1) begin
             port_rst_q[p] <= 1'b1;
-            closing_q[p] <= 1'b0;
             drain_count_q[p] <= '0;
           end
         end
@@ -77,7 +79,7 @@ module tls_pm
   end
 
   assign port_rst_o  = port_rst_q;
-  assign port_live_o = link_up_i & ~port_rst_q & ~port_rst_d & ~closing_q;
+  assign port_live_o = link_up_i & ~port_rst_q & ~port_rst_d & ~closing;
 
   always_comb begin
     hot_reset_out_o = '0;
@@ -91,13 +93,13 @@ module tls_pm
   logic [NUM_PORTS-1:0] busy_l1;
   logic [NUM_PORTS-1:0] wake;
   logic switch_idle;
+  logic dsp_receiving;
 
   assign busy_l0s = queued_i | eg_busy_i | fc_pending_i | eg_wake_i;
   assign busy_l1 = busy_l0s | buf_holds_i | ingress_busy_i | upsize_busy_i | rx_valid_i;
+
   // Traffic entering any downstream port wakes the upstream link before it is even decoded,
   // because nearly all of it heads upstream.
-  logic dsp_receiving;
-
   assign dsp_receiving = |(rx_valid_i[NUM_PORTS-1:1] | upsize_busy_i[NUM_PORTS-1:1] |
                            ingress_busy_i[NUM_PORTS-1:1]);
   assign wake = (eg_wake_i | fc_pending_i) | {{(NUM_PORTS - 1) {1'b0}}, dsp_receiving};

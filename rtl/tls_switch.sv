@@ -9,13 +9,13 @@ module tls_switch
     parameter type dn_rsp_t = tls_dn_rsp_t,
     localparam int unsigned NUM_PORTS = CFG.num_dsp + 1
 ) (
-    input  logic                         clk_i,
-    input  logic                         rst_ni,
-    input  logic                         test_en_i,
-    input  up_req_t                      up_req_i,
-    output up_rsp_t                      up_rsp_o,
-    input  dn_req_t [CFG.num_dsp-1:0]    dn_req_i,
-    output dn_rsp_t [CFG.num_dsp-1:0]    dn_rsp_o
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
+    input  logic                      test_en_i,
+    input  up_req_t                   up_req_i,
+    output up_rsp_t                   up_rsp_o,
+    input  dn_req_t [CFG.num_dsp-1:0] dn_req_i,
+    output dn_rsp_t [CFG.num_dsp-1:0] dn_rsp_o
 );
 
   // RESETS
@@ -46,42 +46,48 @@ module tls_switch
   assign up_open = core_rst_req_n && core_rst_n;
 
   // PORT SIGNALS, PORT 0 UPSTREAM
-  logic     [NUM_PORTS-1:0] rx_valid;
-  logic     [NUM_PORTS-1:0] rx_ready;
-  tls_beat_t [NUM_PORTS-1:0] rx_beat;
-  logic     [NUM_PORTS-1:0] tx_valid;
-  logic     [NUM_PORTS-1:0] tx_ready;
-  tls_beat_t [NUM_PORTS-1:0] tx_beat;
-  logic     [NUM_PORTS-1:0] fc_in_valid;
-  logic     [NUM_PORTS-1:0] fc_in_init;
-  tls_class_e [NUM_PORTS-1:0] fc_in_type;
-  logic     [NUM_PORTS-1:0][HCRED_W-1:0] fc_in_hdr;
-  logic     [NUM_PORTS-1:0][DCRED_W-1:0] fc_in_data;
-  logic     [NUM_PORTS-1:0] fc_out_valid;
-  logic     [NUM_PORTS-1:0] fc_out_ready;
-  tls_class_e [NUM_PORTS-1:0] fc_out_type;
-  logic     [NUM_PORTS-1:0][HCRED_W-1:0] fc_out_hdr;
-  logic     [NUM_PORTS-1:0][DCRED_W-1:0] fc_out_data;
-  logic     [NUM_PORTS-1:0] fc_init_ready;
-  logic     [NUM_PORTS-1:0] link_up;
-  tls_link_e [NUM_PORTS-1:0] link_state;
-  logic     [NUM_PORTS-1:0] pm_accept;
-  logic     [NUM_PORTS-1:0] pm_refuse;
-  tls_pm_req_e [NUM_PORTS-1:0] pm_req;
-  logic     [NUM_PORTS-1:0] pm_exit;
-  logic     [NUM_PORTS-1:0] hot_reset_out;
-  logic     [NUM_PORTS-1:0] dp_clk;
-  logic     [NUM_PORTS-1:0] dp_clk_en;
-  logic     [NUM_PORTS-1:0] port_rst;
-  logic     [NUM_PORTS-1:0] port_live;
-  logic     [NUM_PORTS-1:0] upsize_busy;
-  logic     [NUM_PORTS-1:0] ingress_busy;
-  logic     [NUM_PORTS-1:0] raw_rx_valid;
+  logic        [NUM_PORTS-1:0]              rx_valid;
+  logic        [NUM_PORTS-1:0]              rx_ready;
+  tls_beat_t   [NUM_PORTS-1:0]              rx_beat;
+  logic        [NUM_PORTS-1:0]              tx_valid;
+  logic        [NUM_PORTS-1:0]              tx_ready;
+  tls_beat_t   [NUM_PORTS-1:0]              tx_beat;
+  logic        [NUM_PORTS-1:0]              fc_in_valid;
+  logic        [NUM_PORTS-1:0]              fc_in_init;
+  tls_class_e  [NUM_PORTS-1:0]              fc_in_type;
+  logic        [NUM_PORTS-1:0][HCRED_W-1:0] fc_in_hdr;
+  logic        [NUM_PORTS-1:0][DCRED_W-1:0] fc_in_data;
+  logic        [NUM_PORTS-1:0]              fc_out_valid;
+  logic        [NUM_PORTS-1:0]              fc_out_ready;
+  tls_class_e  [NUM_PORTS-1:0]              fc_out_type;
+  logic        [NUM_PORTS-1:0][HCRED_W-1:0] fc_out_hdr;
+  logic        [NUM_PORTS-1:0][DCRED_W-1:0] fc_out_data;
+  logic        [NUM_PORTS-1:0]              fc_init_ready;
+  logic        [NUM_PORTS-1:0]              link_up;
+  tls_link_e   [NUM_PORTS-1:0]              link_state;
+  logic        [NUM_PORTS-1:0]              pm_accept;
+  logic        [NUM_PORTS-1:0]              pm_refuse;
+  tls_pm_req_e [NUM_PORTS-1:0]              pm_req;
+  logic        [NUM_PORTS-1:0]              pm_exit;
+  logic        [NUM_PORTS-1:0]              hot_reset_out;
+  logic        [NUM_PORTS-1:0]              dp_clk;
+  logic        [NUM_PORTS-1:0]              dp_clk_en;
+  logic        [NUM_PORTS-1:0]              port_rst;
+  logic        [NUM_PORTS-1:0]              port_live;
+  logic        [NUM_PORTS-1:0]              upsize_busy;
+  logic        [NUM_PORTS-1:0]              ingress_busy;
+  logic        [NUM_PORTS-1:0]              raw_rx_valid;
+
+  // A port takes no receive beat and offers no credit value before it can advertise credits,
+  // which also keeps it closed after a port reset until its old entries have left.
+  logic        [NUM_PORTS-1:0]              edge_open;
+  logic        [NUM_PORTS-1:0]              edge_credited;
+
+  assign edge_open[0] = up_open;
+  assign edge_credited = edge_open & fc_init_ready;
 
   // UPSTREAM PORT EDGE
-  // A port takes no receive beat before it can advertise credits, which also keeps it closed
-  // after a port reset until its old entries have left.
-  assign rx_valid[0] = up_req_i.rx_valid && fc_init_ready[0] && up_open;
+  assign rx_valid[0] = up_req_i.rx_valid && edge_credited[0];
   assign raw_rx_valid[0] = up_req_i.rx_valid;
   assign rx_beat[0] = '{
           sop: up_req_i.rx_sop,
@@ -91,13 +97,13 @@ module tls_switch
           data: up_req_i.rx_data
       };
   assign upsize_busy[0] = 1'b0;
-  assign tx_ready[0] = up_req_i.tx_ready && up_open;
+  assign tx_ready[0] = up_req_i.tx_ready && edge_open[0];
   assign fc_in_valid[0] = up_req_i.fc_in_valid;
   assign fc_in_init[0] = up_req_i.fc_in_init;
   assign fc_in_type[0] = up_req_i.fc_in_type;
   assign fc_in_hdr[0] = up_req_i.fc_in_hdr;
   assign fc_in_data[0] = up_req_i.fc_in_data;
-  assign fc_out_ready[0] = up_req_i.fc_out_ready && fc_init_ready[0] && up_open;
+  assign fc_out_ready[0] = up_req_i.fc_out_ready && edge_credited[0];
   assign link_up[0] = up_req_i.link_up;
   assign link_state[0] = up_req_i.link_state;
   assign pm_accept[0] = up_req_i.pm_accept;
@@ -105,14 +111,14 @@ module tls_switch
 
   always_comb begin
     up_rsp_o = '0;
-    up_rsp_o.rx_ready = rx_ready[0] && fc_init_ready[0] && up_open;
-    up_rsp_o.tx_valid = tx_valid[0] && up_open;
+    up_rsp_o.rx_ready = rx_ready[0] && edge_credited[0];
+    up_rsp_o.tx_valid = tx_valid[0] && edge_open[0];
     up_rsp_o.tx_sop = tx_beat[0].sop;
     up_rsp_o.tx_eop = tx_beat[0].eop;
     up_rsp_o.tx_dw_count = tx_beat[0].dw_count;
     up_rsp_o.tx_poison = tx_beat[0].err;
     up_rsp_o.tx_data = tx_beat[0].data;
-    up_rsp_o.fc_out_valid = fc_out_valid[0] && fc_init_ready[0] && up_open;
+    up_rsp_o.fc_out_valid = fc_out_valid[0] && edge_credited[0];
     up_rsp_o.fc_out_type = fc_out_type[0];
     up_rsp_o.fc_out_hdr = fc_out_hdr[0];
     up_rsp_o.fc_out_data = fc_out_data[0];
@@ -132,9 +138,8 @@ module tls_switch
     logic dn_tx_poison;
     logic [DN_DATA_W-1:0] dn_tx_data;
     logic dn_rx_ready;
-    logic dn_open;
 
-    assign dn_open = up_open && port_live[P];
+    assign edge_open[P] = up_open && port_live[P];
 
     assign raw_rx_valid[P] = dn_req_i[d].rx_valid;
 
@@ -142,7 +147,7 @@ module tls_switch
         .clk_i        (dp_clk[P]),
         .rst_ni       (core_rst_n),
         .port_rst_i   (port_rst[P]),
-        .in_valid_i   (dn_req_i[d].rx_valid && fc_init_ready[P] && dn_open),
+        .in_valid_i   (dn_req_i[d].rx_valid && edge_credited[P]),
         .in_ready_o   (dn_rx_ready),
         .in_sop_i     (dn_req_i[d].rx_sop),
         .in_eop_i     (dn_req_i[d].rx_eop),
@@ -163,7 +168,7 @@ module tls_switch
         .in_ready_o    (tx_ready[P]),
         .in_beat_i     (tx_beat[P]),
         .out_valid_o   (dn_tx_valid),
-        .out_ready_i   (dn_req_i[d].tx_ready && dn_open),
+        .out_ready_i   (dn_req_i[d].tx_ready && edge_open[P]),
         .out_sop_o     (dn_tx_sop),
         .out_eop_o     (dn_tx_eop),
         .out_dw_count_o(dn_tx_dw_count),
@@ -176,7 +181,7 @@ module tls_switch
     assign fc_in_type[P] = dn_req_i[d].fc_in_type;
     assign fc_in_hdr[P] = dn_req_i[d].fc_in_hdr;
     assign fc_in_data[P] = dn_req_i[d].fc_in_data;
-    assign fc_out_ready[P] = dn_req_i[d].fc_out_ready && fc_init_ready[P] && dn_open;
+    assign fc_out_ready[P] = dn_req_i[d].fc_out_ready && edge_credited[P];
     assign link_up[P] = dn_req_i[d].link_up;
     assign link_state[P] = dn_req_i[d].link_state;
     assign pm_accept[P] = dn_req_i[d].pm_accept;
@@ -184,14 +189,14 @@ module tls_switch
 
     always_comb begin
       dn_rsp_o[d] = '0;
-      dn_rsp_o[d].rx_ready = dn_rx_ready && fc_init_ready[P] && dn_open;
-      dn_rsp_o[d].tx_valid = dn_tx_valid && dn_open;
+      dn_rsp_o[d].rx_ready = dn_rx_ready && edge_credited[P];
+      dn_rsp_o[d].tx_valid = dn_tx_valid && edge_open[P];
       dn_rsp_o[d].tx_sop = dn_tx_sop;
       dn_rsp_o[d].tx_eop = dn_tx_eop;
       dn_rsp_o[d].tx_dw_count = dn_tx_dw_count;
       dn_rsp_o[d].tx_poison = dn_tx_poison;
       dn_rsp_o[d].tx_data = dn_tx_data;
-      dn_rsp_o[d].fc_out_valid = fc_out_valid[P] && fc_init_ready[P] && dn_open;
+      dn_rsp_o[d].fc_out_valid = fc_out_valid[P] && edge_credited[P];
       dn_rsp_o[d].fc_out_type = fc_out_type[P];
       dn_rsp_o[d].fc_out_hdr = fc_out_hdr[P];
       dn_rsp_o[d].fc_out_data = fc_out_data[P];
@@ -314,7 +319,7 @@ module tls_switch
 
     for (genvar e = 0; e < NUM_PORTS; e++) begin : g_rel
       assign rel_to_port[e] = rel_valid[e] && (rel[e].src == tls_port_t'(p));
-      assign rel_entry[e] = rel[e].entry;
+      assign rel_entry[e]   = rel[e].entry;
     end
 
     tls_credit #(
@@ -524,7 +529,9 @@ module tls_switch
 
   a_tx_stable_until_ready :
   assert property (@(posedge clk_i) disable iff (!core_rst_n)
-      up_rsp_o.tx_valid && !up_req_i.tx_ready |=> up_rsp_o.tx_valid && $stable(up_rsp_o.tx_data));
+      up_rsp_o.tx_valid && !up_req_i.tx_ready |=> up_rsp_o.tx_valid && $stable(
+      up_rsp_o.tx_data
+  ));
 `endif
 
 endmodule
