@@ -32,8 +32,9 @@ module tls_cfg_bridge
   localparam bit IS_UP = (PORT == 0);
   localparam int unsigned WORD_IDX_W = 7;
   localparam int unsigned WORDS = 1 << WORD_IDX_W;
-  localparam int unsigned NUM_ERR = 2;
   localparam int unsigned ARB_PER_WORD = 8;
+  localparam int unsigned AER_WORDS = 10;
+  localparam int unsigned AER_IDX_W = 4;
 
   localparam logic [WORD_IDX_W-1:0] REG_ID = 7'h00;
   localparam logic [WORD_IDX_W-1:0] REG_CMD = 7'h01;
@@ -62,13 +63,8 @@ module tls_cfg_bridge
   localparam logic [WORD_IDX_W-1:0] REG_MSI_ADDR_UP = 7'h23;
   localparam logic [WORD_IDX_W-1:0] REG_MSI_DATA = 7'h24;
   localparam logic [WORD_IDX_W-1:0] REG_AER_HDR = 7'h40;
-  localparam logic [WORD_IDX_W-1:0] REG_UNC_STATUS = 7'h41;
-  localparam logic [WORD_IDX_W-1:0] REG_UNC_MASK = 7'h42;
-  localparam logic [WORD_IDX_W-1:0] REG_UNC_SEVERITY = 7'h43;
-  localparam logic [WORD_IDX_W-1:0] REG_COR_STATUS = 7'h44;
-  localparam logic [WORD_IDX_W-1:0] REG_COR_MASK = 7'h45;
-  localparam logic [WORD_IDX_W-1:0] REG_AER_CTL = 7'h46;
-  localparam logic [WORD_IDX_W-1:0] REG_HDR_LOG = 7'h47;  // four dwords
+  localparam logic [WORD_IDX_W-1:0] REG_AER_FIRST = 7'h41;  // Uncorrectable Error Status
+  localparam logic [WORD_IDX_W-1:0] REG_AER_LAST = 7'h4a;  // Header Log dword 3
   localparam logic [WORD_IDX_W-1:0] REG_VSEC_HDR = 7'h50;
   localparam logic [WORD_IDX_W-1:0] REG_VSEC_ID = 7'h51;
   localparam logic [WORD_IDX_W-1:0] REG_PM_POLICY = 7'h52;
@@ -78,20 +74,6 @@ module tls_cfg_bridge
   localparam logic [WORD_IDX_W-1:0] REG_CREDIT_P = 7'h56;
   localparam logic [WORD_IDX_W-1:0] REG_CREDIT_NP = 7'h57;
   localparam logic [WORD_IDX_W-1:0] REG_CREDIT_CPL = 7'h58;
-
-  // AER uncorrectable error bits
-  localparam int unsigned UNC_POISONED = 12;
-  localparam int unsigned UNC_CA = 15;
-  localparam int unsigned UNC_UNEXP_CPL = 16;
-  localparam int unsigned UNC_OVERFLOW = 17;
-  localparam int unsigned UNC_MALFORMED = 18;
-  localparam int unsigned UNC_UR = 20;
-  localparam int unsigned UNC_ACS = 21;
-  localparam int unsigned COR_ADVISORY = 13;
-  localparam logic [31:0] UNC_IMPL = (32'd1 << UNC_POISONED) | (32'd1 << UNC_CA) |
-      (32'd1 << UNC_UNEXP_CPL) | (32'd1 << UNC_OVERFLOW) | (32'd1 << UNC_MALFORMED) |
-      (32'd1 << UNC_UR) | (32'd1 << UNC_ACS);
-  localparam logic [31:0] UNC_SEVERITY_RESET = (32'd1 << UNC_OVERFLOW) | (32'd1 << UNC_MALFORMED);
 
   // Identity and capabilities
   localparam logic [3:0] PORT_TYPE = IS_UP ? 4'h5 : 4'h6;
@@ -181,17 +163,6 @@ module tls_cfg_bridge
     logic acs_cpl_redirect;
   } regs_t;
 
-  // Sticky AER state, reset by power-on reset only
-  typedef struct packed {
-    logic [31:0] unc_status;
-    logic [31:0] unc_mask;
-    logic [31:0] unc_severity;
-    logic advisory_status;
-    logic advisory_mask;
-    logic [4:0] first_error;
-    logic [3:0][31:0] header_log;
-  } aer_t;
-
   function automatic regs_t regs_reset();
     regs_t regs;
     regs = '0;
@@ -209,37 +180,14 @@ module tls_cfg_bridge
     return regs;
   endfunction
 
-  function automatic aer_t aer_reset();
-    aer_t aer;
-    aer = '0;
-    aer.unc_severity = UNC_SEVERITY_RESET;
-    aer.advisory_mask = 1'b1;
-    return aer;
-  endfunction
-
   localparam regs_t REGS_RESET = regs_reset();
-  localparam aer_t AER_RESET = aer_reset();
-
-  function automatic logic [4:0] unc_position(tls_err_e code);
-    unique case (code)
-      ERR_POISONED: return 5'(UNC_POISONED);
-      ERR_COMPLETER_ABORT: return 5'(UNC_CA);
-      ERR_UNEXPECTED_CPL: return 5'(UNC_UNEXP_CPL);
-      ERR_OVERFLOW: return 5'(UNC_OVERFLOW);
-      ERR_MALFORMED: return 5'(UNC_MALFORMED);
-      ERR_UNSUPPORTED: return 5'(UNC_UR);
-      ERR_ACS: return 5'(UNC_ACS);
-      default: return 5'd0;
-    endcase
-  endfunction
 
   regs_t regs_q;
   regs_t regs_d;
-  aer_t aer_q;
-  aer_t aer_d;
 
   // REGISTER WORDS
   logic [WORDS-1:0][31:0] word;
+  logic [AER_WORDS-1:0][31:0] aer_word;
 
   always_comb begin
     word = '0;
@@ -336,14 +284,8 @@ module tls_cfg_bridge
 
     // AER
     word[REG_AER_HDR] = {EXT_PTR_VSEC, 4'h2, 16'h0001};
-    word[REG_UNC_STATUS] = aer_q.unc_status;
-    word[REG_UNC_MASK] = aer_q.unc_mask;
-    word[REG_UNC_SEVERITY] = aer_q.unc_severity;
-    word[REG_COR_STATUS][COR_ADVISORY] = aer_q.advisory_status;
-    word[REG_COR_MASK][COR_ADVISORY] = aer_q.advisory_mask;
-    word[REG_AER_CTL][4:0] = aer_q.first_error;
-    for (int i = 0; i < 4; i++) begin
-      word[REG_HDR_LOG+WORD_IDX_W'(i)] = aer_q.header_log[i];
+    for (int i = 0; i < AER_WORDS; i++) begin
+      word[REG_AER_FIRST+WORD_IDX_W'(i)] = aer_word[i];
     end
 
     // Vendor-specific
@@ -384,79 +326,56 @@ module tls_cfg_bridge
     end
   end
 
-  // ERROR DECODE
-  logic [NUM_ERR-1:0] err_valid_q;
-  tls_err_t [NUM_ERR-1:0] err_q;
-  logic [NUM_ERR-1:0][4:0] err_pos;
-  logic [NUM_ERR-1:0][31:0] err_bit;
-  logic [NUM_ERR-1:0] err_event;
-  logic [NUM_ERR-1:0] err_fatal;
-  logic [NUM_ERR-1:0] err_masked;
-  logic [NUM_ERR-1:0] err_advisory;
-  logic [NUM_ERR-1:0] err_ur;
-  logic [NUM_ERR-1:0] err_reported;
-  logic [NUM_ERR-1:0] err_posted;
-  logic log_free;
-  logic cor_request;
-  logic nonfatal_request;
-  logic fatal_request;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      err_valid_q <= '0;
-    end else begin
-      err_valid_q <= err_valid_i;
-    end
-  end
-
-  for (genvar i = 0; i < NUM_ERR; i++) begin : g_err
-    logic with_data;
-    logic [4:0] tlp_type;
-
-    always_ff @(posedge clk_i) begin
-      if (err_valid_i[i]) begin
-        err_q[i] <= err_i[i];
-      end
-    end
-
-    // Fmt and Type sit in byte 0 of header dword 0, bits 31:24.
-    assign with_data = err_q[i].hdr_log[30];
-    assign tlp_type = err_q[i].hdr_log[28:24];
-    assign err_pos[i] = unc_position(err_q[i].code);
-    assign err_bit[i] = (err_pos[i] == '0) ? '0 : (32'd1 << err_pos[i]);
-    assign err_event[i] = err_valid_q[i] && (err_pos[i] != '0);
-    assign err_fatal[i] = |(err_bit[i] & aer_q.unc_severity);
-    assign err_masked[i] = |(err_bit[i] & aer_q.unc_mask);
-    assign err_ur[i] = (err_q[i].code == ERR_UNSUPPORTED);
-    assign err_posted[i] = ((tlp_type == TYPE_MEM) && with_data) ||
-        (tlp_type[4:3] == TYPE_MSG_HI[2:1]);
-
-    // UR and CA of a non-posted request reach the requester as a completion.
-    assign err_advisory[i] = err_event[i] && !err_fatal[i] &&
-        ((err_q[i].code == ERR_UNEXPECTED_CPL) || (err_q[i].code == ERR_POISONED) ||
-         (((err_q[i].code == ERR_UNSUPPORTED) || (err_q[i].code == ERR_COMPLETER_ABORT)) &&
-          !err_posted[i]));
-
-    assign err_reported[i] = err_event[i] && !err_advisory[i] && !err_masked[i] &&
-        (!err_ur[i] || regs_q.ur_report_en);
-  end
-
-  assign log_free = !aer_q.unc_status[aer_q.first_error];
-
-  assign cor_request = |err_advisory && !aer_q.advisory_mask && regs_q.cor_report_en;
-  assign nonfatal_request = |(err_reported & ~err_fatal) &&
-      (regs_q.nonfatal_report_en || regs_q.serr_en);
-  assign fatal_request = |(err_reported & err_fatal) && (regs_q.fatal_report_en || regs_q.serr_en);
-
-  // REGISTER UPDATE
+  // WRITE DECODE
   logic write;
   logic [31:0] be_mask;
+  /* verilator lint_off UNUSEDSIGNAL */  // only the RW1C bit positions are read
   logic [31:0] clear;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign write   = acc_valid_i && acc_write_i && in_range && !bus_reset_i;
   assign be_mask = {{8{acc_be_i[3]}}, {8{acc_be_i[2]}}, {8{acc_be_i[1]}}, {8{acc_be_i[0]}}};
   assign clear   = acc_wdata_i & be_mask;
 
+  // ERROR LOGGING
+  logic aer_write;
+  logic cor_detected;
+  logic nonfatal_detected;
+  logic fatal_detected;
+  logic ur_detected;
+  logic poisoned;
+  logic completer_abort;
+  logic system_error;
+
+  assign aer_write = write && (word_idx >= REG_AER_FIRST) && (word_idx <= REG_AER_LAST);
+
+  tls_cfg_aer u_aer (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .por_rst_ni          (por_rst_ni),
+      .err_valid_i         (err_valid_i),
+      .err_i               (err_i),
+      .wr_valid_i          (aer_write),
+      .wr_idx_i            (AER_IDX_W'(word_idx - REG_AER_FIRST)),
+      .wr_data_i           (acc_wdata_i),
+      .wr_mask_i           (be_mask),
+      .word_o              (aer_word),
+      .cor_report_en_i     (regs_q.cor_report_en),
+      .nonfatal_report_en_i(regs_q.nonfatal_report_en),
+      .fatal_report_en_i   (regs_q.fatal_report_en),
+      .ur_report_en_i      (regs_q.ur_report_en),
+      .serr_en_i           (regs_q.serr_en),
+      .cor_detected_o      (cor_detected),
+      .nonfatal_detected_o (nonfatal_detected),
+      .fatal_detected_o    (fatal_detected),
+      .ur_detected_o       (ur_detected),
+      .poisoned_o          (poisoned),
+      .completer_abort_o   (completer_abort),
+      .system_error_o      (system_error),
+      .err_report_o        (err_report_o)
+  );
+
+  // REGISTER UPDATE
   function automatic logic [31:0] merge(logic [31:0] current, logic [31:0] wdata,
                                         logic [31:0] mask);
     return (current & ~mask) | (wdata & mask);
@@ -465,7 +384,6 @@ module tls_cfg_bridge
   always_comb begin
     logic [31:0] m;
     regs_d = regs_q;
-    aer_d = aer_q;
     m = merge(word[word_idx], acc_wdata_i, be_mask);
 
     // Configuration writes
@@ -551,11 +469,6 @@ module tls_cfg_bridge
         REG_MSI_ADDR: regs_d.msi_addr = m[31:2];
         REG_MSI_ADDR_UP: regs_d.msi_addr_upper = m;
         REG_MSI_DATA: regs_d.msi_data = m[15:0];
-        REG_UNC_STATUS: aer_d.unc_status = aer_q.unc_status & ~clear;
-        REG_UNC_MASK: aer_d.unc_mask = m & UNC_IMPL;
-        REG_UNC_SEVERITY: aer_d.unc_severity = m & UNC_IMPL;
-        REG_COR_STATUS: aer_d.advisory_status = aer_q.advisory_status && !clear[COR_ADVISORY];
-        REG_COR_MASK: aer_d.advisory_mask = m[COR_ADVISORY];
         REG_PM_POLICY: begin
           regs_d.l0s_entry = m[7:0];
           regs_d.l1_entry = m[15:8];
@@ -581,50 +494,36 @@ module tls_cfg_bridge
       endcase
     end
 
-    // Error logging, after the writes so that a set wins over a clear
-    for (int i = 0; i < NUM_ERR; i++) begin
-      if (err_event[i]) begin
-        aer_d.unc_status = aer_d.unc_status | err_bit[i];
-        if (err_advisory[i]) begin
-          regs_d.cor_detected   = 1'b1;
-          aer_d.advisory_status = 1'b1;
-        end else if (err_fatal[i]) begin
-          regs_d.fatal_detected = 1'b1;
-        end else begin
-          regs_d.nonfatal_detected = 1'b1;
-        end
-        if (err_ur[i]) begin
-          regs_d.ur_detected = 1'b1;
-        end
-        if (err_q[i].code == ERR_POISONED) begin
-          if (IS_UP) begin
-            regs_d.det_parity = 1'b1;
-            regs_d.master_parity = regs_d.master_parity || regs_q.parity_resp;
-          end else begin
-            regs_d.sec_det_parity = 1'b1;
-            regs_d.sec_master_parity = regs_d.sec_master_parity || regs_q.sec_parity_resp;
-          end
-        end
-        if (err_q[i].code == ERR_COMPLETER_ABORT) begin
-          if (IS_UP) begin
-            regs_d.sig_target_abort = 1'b1;
-          end else begin
-            regs_d.sec_sig_target_abort = 1'b1;
-          end
-        end
+    // Error status, after the writes so that a set wins over a clear
+    if (cor_detected) begin
+      regs_d.cor_detected = 1'b1;
+    end
+    if (nonfatal_detected) begin
+      regs_d.nonfatal_detected = 1'b1;
+    end
+    if (fatal_detected) begin
+      regs_d.fatal_detected = 1'b1;
+    end
+    if (ur_detected) begin
+      regs_d.ur_detected = 1'b1;
+    end
+    if (poisoned) begin
+      if (IS_UP) begin
+        regs_d.det_parity = 1'b1;
+        regs_d.master_parity = regs_d.master_parity || regs_q.parity_resp;
+      end else begin
+        regs_d.sec_det_parity = 1'b1;
+        regs_d.sec_master_parity = regs_d.sec_master_parity || regs_q.sec_parity_resp;
       end
     end
-
-    // First error and header, the ingress error first
-    if (log_free && err_event[0] && !err_masked[0]) begin
-      aer_d.first_error = err_pos[0];
-      aer_d.header_log  = err_q[0].hdr_log;
-    end else if (log_free && err_event[1] && !err_masked[1]) begin
-      aer_d.first_error = err_pos[1];
-      aer_d.header_log  = err_q[1].hdr_log;
+    if (completer_abort) begin
+      if (IS_UP) begin
+        regs_d.sig_target_abort = 1'b1;
+      end else begin
+        regs_d.sec_sig_target_abort = 1'b1;
+      end
     end
-
-    if ((nonfatal_request || fatal_request) && regs_q.serr_en) begin
+    if (system_error && regs_q.serr_en) begin
       regs_d.sig_system_error = 1'b1;
     end
 
@@ -636,18 +535,8 @@ module tls_cfg_bridge
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       regs_q <= REGS_RESET;
-      err_report_o <= '0;
     end else begin
       regs_q <= regs_d;
-      err_report_o <= {fatal_request, nonfatal_request, cor_request};
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge por_rst_ni) begin
-    if (!por_rst_ni) begin
-      aer_q <= AER_RESET;
-    end else begin
-      aer_q <= aer_d;
     end
   end
 
@@ -693,40 +582,11 @@ module tls_cfg_bridge
   ))
   else $error("tls_cfg_bridge: unknown access fields");
 
-  a_err_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      err_valid_i[0] || err_valid_i[1] |-> !$isunknown(
-      {err_i[0].code, err_i[1].code}
-  ))
-  else $error("tls_cfg_bridge: unknown error code");
-
   a_rdata_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$past(
       acc_valid_i && !acc_write_i
   ) |-> (rdata_o == '0))
   else $error("tls_cfg_bridge: read data without a read");
-
-  a_report_has_cause :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (err_report_o != '0) |-> $past(
-      err_event != '0
-  ))
-  else $error("tls_cfg_bridge: error message without an error");
-
-  a_report_enabled :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) err_report_o[0] |-> $past(
-      regs_q.cor_report_en
-  ))
-  else $error("tls_cfg_bridge: correctable message while reporting is off");
-
-  a_aer_implemented :
-  assert property (@(posedge clk_i) disable iff (!por_rst_ni)
-      ((aer_q.unc_status | aer_q.unc_mask | aer_q.unc_severity) & ~UNC_IMPL) == '0)
-  else $error("tls_cfg_bridge: unimplemented AER bit set");
-
-  a_first_error_implemented :
-  assert property (@(posedge clk_i) disable iff (!por_rst_ni)
-      (aer_q.first_error == '0) || UNC_IMPL[aer_q.first_error])
-  else $error("tls_cfg_bridge: First Error Pointer names an unimplemented error");
 
   a_power_state_supported :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
