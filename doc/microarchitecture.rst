@@ -21,7 +21,7 @@ tls_order           per egress  linked-list queues per source and class, eligibi
 tls_xbar            one         arbitration, read scheduling, crossbar, output FIFOs
 tls_xbar_downsize   per dn port splits 256-bit words into 128-bit transmit beats
 tls_cfg             one         Type 1 configuration space of every bridge
-tls_msg             one         completions built by the switch, generated messages
+tls_msg             one         completions built by the switch, generated messages, MSI
 tls_pm              one         link power, port resets, clock enables
 ==================  ==========  ====================================================
 
@@ -197,8 +197,10 @@ robin (``arb_weight_i[e][s]`` grants in a row, zero meaning one), then a class
 by rotation over P, Cpl and NP among the eligible heads of that source that
 have credits. A head passes the credit check when the partner shows one header
 credit and ``dcred`` data credits of its class, or infinite ones.
-``ACT_CONSUME`` heads need no credits. Generated messages from ``tls_msg``
-compete at egress 0 as one more source with P class, no data credits.
+``ACT_CONSUME`` heads need no credits. Generated TLPs from ``tls_msg``
+compete at egress 0 as one more source with P class. ``msg_info`` gives their
+length and data credits: a message is four dwords with none, an MSI write four
+or five dwords with one.
 
 A granted TLP consumes its credits through ``eg_consume_*`` in the grant
 cycle. Its words leave in order, and the last word's dword count is
@@ -232,6 +234,27 @@ visible on ``route_o`` by the cycle of its answer. No later TLP may have read
 ``route_i`` before that cycle, so words behind the request are held ahead of
 the routing stage or decoded again.
 
+Configuration space
+-------------------
+
+``tls_cfg`` holds one ``tls_cfg_bridge`` per port. Each bridge keeps its
+Type 1 header and capabilities in flops and builds every readable dword from
+them, so a read is one mux of 128 words. ``tls_cfg_aer`` inside each bridge
+holds the sticky AER state on ``por_rst_ni`` and logs the errors of the
+port's ingress and source buffer one cycle after they arrive. It returns the
+Device Status and Status bits to set in that cycle, and requests an error
+message with a one-cycle ``err_report_o`` pulse one cycle later.
+
+The bridges see a TLP their port receives only through ``rx_valid_i``: one
+cycle for each one-word TLP that the source buffer takes, ends without
+``fail`` and carries no ingress error, with header dwords 0 and 1. A
+downstream bridge sets Received System Error from it. Its Data Link Layer
+State Changed bit compares ``link_up`` with its value one cycle earlier,
+held in a flop outside the register struct so that a Secondary Bus Reset does
+not hide a later change. The MSI request is the registered rising edge of the
+AND of the enables and that status bit, and the bridge passes its MSI address
+and data beside it.
+
 Internal source
 ---------------
 
@@ -239,7 +262,15 @@ Internal source
 Fmt and Type Cpl (CplD for a successful configuration read), the request's
 TC, attributes, requester ID and tag, the completer ID of the bridge that
 answers, status, byte count and lower address as the interface specification
-states. Messages it generates are one word, with four header dwords.
+states.
+
+Messages and MSI writes come from pending flags: one per port and severity
+for error messages, one for PME_TO_Ack, a change count per upstream INTx wire
+and one per port for MSI. A fixed priority picks one flag into the output
+register, whose word and ``msg_info`` stay stable until egress 0 takes them.
+A flag set in the cycle it is taken stays set. The MSI address and data are
+read from the bridge when the flag is picked. Every generated TLP is one
+word.
 
 Power and resets
 ----------------

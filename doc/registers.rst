@@ -98,7 +98,7 @@ Bits   Field                         Access  Reset  Notes
 1      Memory Space Enable           RW      0
 2      Bus Master Enable             RW      0
 6      Parity Error Response         RW      0      enables bit 24
-8      SERR# Enable                  RW      0      enables ERR_FATAL, ERR_NONFATAL
+8      SERR# Enable                  RW      0      enables own ERR_FATAL, ERR_NONFATAL
 10     Interrupt Disable             RW      0
 19     Interrupt Status              RO      0
 20     Capabilities List             RO      1
@@ -157,7 +157,7 @@ Bits   Field                               Access  Reset  Notes
 27     Signaled Target Abort               RW1C    0      see Error logging
 28     Received Target Abort               RO      0
 29     Received Master Abort               RO      0
-30     Received System Error               RO      0
+30     Received System Error               RW1C    0      see Received error messages
 31     Detected Parity Error               RW1C    0      see Error logging
 =====  ==================================  ======  =====  ==========================
 
@@ -214,7 +214,7 @@ Bits   Field                                Access  Reset  Notes
 7:0    Interrupt Line                       RW      0x00
 15:8   Interrupt Pin                        RO      0x00
 16     Parity Error Response Enable         RW      0      enables Secondary Status bit 24
-17     SERR# Enable                         RW      0
+17     SERR# Enable                         RW      0      forwards error messages from below
 22     Secondary Bus Reset                  RW      0      see below
 =====  ===================================  ======  =====  ===============================
 
@@ -274,7 +274,7 @@ Bits   Field                         Access  Reset
 15:8   Next Pointer                  RO      0x84
 19:16  Capability Version            RO      2
 23:20  Device/Port Type              RO      0x5 upstream, 0x6 downstream
-24     Slot Implemented              RO      0
+24     Slot Implemented              RO      0 upstream, 1 downstream
 29:25  Interrupt Message Number      RO      0
 =====  ============================  ======  =======================================
 
@@ -359,11 +359,45 @@ Read Completion Boundary, Link Disable, Retrain Link, Enable Clock Power
 Management and the bandwidth notification bits are not implemented. They read
 0 and ignore writes.
 
-Slot, Root and Device Capabilities 2 (0x5C to 0x6C)
+Slot Capabilities (0x5C)
 
-Slot Capabilities (0x5C), Slot Control and Status (0x60), Root Control and
-Capabilities (0x64), Root Status (0x68), Device Capabilities 2 (0x6C) and
-Device Control 2 and Status 2 (0x70) read 0 and ignore writes.
+Every downstream bridge has a hot-plug slot whose only event is Data Link
+Layer State Changed. In the upstream bridge the dwords at 0x5C and 0x60 read
+0 and ignore writes.
+
+=====  ===================================  ======  ================================
+Bits   Field                                Access  Reset
+=====  ===================================  ======  ================================
+4:0    buttons, controllers and indicators  RO      0
+5      Hot-Plug Surprise                    RO      1
+6      Hot-Plug Capable                     RO      1
+16:7   Slot Power Limit Value and Scale     RO      0
+17     Electromechanical Interlock Present  RO      0
+18     No Command Completed Support         RO      1
+31:19  Physical Slot Number                 RO      port index ``p``
+=====  ===================================  ======  ================================
+
+The dword reads ``0x0004_0060 | (p << 19)`` in the bridge of port ``p``.
+
+Slot Control and Slot Status (0x60)
+
+=====  ========================================  ======  =====  ==================================
+Bits   Field                                     Access  Reset  Notes
+=====  ========================================  ======  =====  ==================================
+5      Hot-Plug Interrupt Enable                 RW      0
+12     Data Link Layer State Changed Enable      RW      0
+22     Presence Detect State                     RO      ---    the port's ``link_up``
+24     Data Link Layer State Changed             RW1C    0      see Hot-plug events and MSI
+=====  ========================================  ======  =====  ==================================
+
+Every other bit of the dword reads 0 and ignores writes. Presence is detected
+in band only, so Presence Detect State follows the link.
+
+Root and Device Capabilities 2 (0x64 to 0x70)
+
+Root Control and Capabilities (0x64), Root Status (0x68), Device
+Capabilities 2 (0x6C) and Device Control 2 and Status 2 (0x70) read 0 and
+ignore writes.
 
 Link Capabilities 2 (0x74)
 
@@ -388,8 +422,10 @@ Slot Capabilities 2 (0x7C) and Slot Control 2 and Status 2 (0x80) read 0.
 MSI capability
 --------------
 
-The switch never sends MSI. The structure is the 64-bit form without
-per-vector masking, held for software.
+The structure is the 64-bit form with one vector and without per-vector
+masking. A downstream bridge sends an MSI for its slot event as described
+under Hot-plug events and MSI. The upstream bridge has no event and never
+sends one.
 
 ======  =====  ============================  ======  ======
 Offset  Bits   Field                         Access  Reset
@@ -454,6 +490,11 @@ The dword at 0x100 reads 0x1402_0001. The Header Log holds the first four
 header dwords of the logged TLP as they were received, byte 0 of each dword
 in bits 31:24. A three-dword header leaves dword 3 as the TLP carried it.
 
+No unit of this design reports ``ERR_COMPLETER_ABORT``, because the only
+request the switch answers with CA is an ACS violation, which is logged as
+ACS Violation. Bit 15 of the status register therefore stays 0, and its mask
+and severity bits are held for software.
+
 Vendor-specific capability
 --------------------------
 
@@ -512,7 +553,8 @@ both logged. Each error is handled in this order:
    First Error Pointer names is 0, First Error Pointer takes the error's bit
    number and the Header Log takes the TLP's header. When two errors qualify
    in one cycle, the ingress error is logged.
-6. Poisoned TLP Received sets Detected Parity Error, and Completer Abort sets
+6. Poisoned TLP Received sets Detected Parity Error. Completer Abort, and an
+   ACS Violation of a non-posted request (which is answered with CA), set
    Signaled Target Abort. Port 0 sets these bits in Status (0x04), a
    downstream port in Secondary Status (0x1C). A poisoned TLP also sets Master
    Data Parity Error in the same register when Parity Error Response (Command
@@ -537,3 +579,64 @@ ERR_FATAL     severity 1, mask 0, Fatal Error Reporting Enable or SERR#
 Signaled System Error in Status is set when ERR_NONFATAL or ERR_FATAL is
 requested and SERR# Enable is 1. Two errors of one port that ask for the same
 message in one cycle give one pulse.
+
+Received error messages
+-----------------------
+
+Error messages that arrive at a downstream port ``s`` with routing 000 are
+forwarded to port 0 unchanged when Bridge Control SERR# Enable (0x3C bit 17)
+of that port's bridge is 1, and dropped silently otherwise. Command SERR#
+Enable plays no part in forwarding, and a forwarded message sets no bit in
+the Status register.
+
+Received System Error in Secondary Status (0x1C bit 30) of bridge ``s`` is set
+when port ``s`` receives ERR_NONFATAL or ERR_FATAL, forwarded or not. The
+message must have the 4-dword header without data (Fmt 001, Type 10000), end
+without ``rx_err`` or a length mismatch, and pass every ingress check (an
+ACS violation, for example, leaves the bit clear). ERR_COR does not set it,
+and the upstream bridge never sets it.
+
+Hot-plug events and MSI
+-----------------------
+
+Data Link Layer State Changed (0x60 bit 24) of the bridge of port ``p`` is set
+in the cycle after the port's ``link_up`` differs from its value one cycle
+earlier, so both link up and link down set it. ``link_up`` counts as 0 during
+the core reset, so a link that is up when the core reset ends sets the bit
+one cycle later. While the upstream bridge's Secondary Bus Reset holds a
+downstream bridge at its reset values, the bit stays 0, and a change seen in
+that time is lost.
+
+The bridge requests an MSI when the AND of these terms goes from 0 to 1:
+
+* MSI Enable (0x84 bit 16)
+* Bus Master Enable (0x04 bit 2)
+* PowerState D0 (0x44 bits 1:0 equal to 00b)
+* Hot-Plug Interrupt Enable (0x60 bit 5)
+* Data Link Layer State Changed Enable (0x60 bit 12)
+* Data Link Layer State Changed (0x60 bit 24)
+
+Software clears the status bit to allow the next MSI. Enabling a term last,
+for example returning to D0 or setting MSI Enable while the status bit is
+set, also sends one. Requests of one bridge that have not been sent yet are
+merged into one MSI.
+
+The MSI is a memory write sent from port 0 with these fields:
+
+==============  ============================================================
+Field           Value
+==============  ============================================================
+Fmt, Type       MWr, 3-dword header when 0x8C is 0, else 4-dword header
+TC, Attr, TH    0
+Length          1
+Requester ID    the bridge's ID
+Tag             0
+First, Last BE  1111b, 0000b
+Address         ``{0x8C, 0x88[31:2], 2'b00}``, taken when the MSI is sent
+Data            Message Data (0x90 bits 15:0), byte 0 of the dword holding
+                bits 7:0 and byte 1 bits 15:8, bytes 2 and 3 zero
+==============  ============================================================
+
+An MSI takes one posted header and one posted data credit of port 0's link
+partner. Its order against forwarded TLPs is free.
+

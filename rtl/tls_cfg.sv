@@ -19,11 +19,17 @@ module tls_cfg
     output logic [NUM_PORTS-1:0][1:0] aspm_ctl_o,  // Link Control ASPM L1, L0s
     input logic [NUM_PORTS-1:0] link_up_i,
     input tls_link_e [NUM_PORTS-1:0] link_state_i,
+    input logic [NUM_PORTS-1:0] rx_valid_i,  // one-word TLP taken at the port, no error
+    input tls_hdr_dw0_t [NUM_PORTS-1:0] rx_dw0_i,
+    input tls_req_dw1_t [NUM_PORTS-1:0] rx_dw1_i,
     input logic [NUM_PORTS-1:0] ing_err_valid_i,
     input tls_err_t [NUM_PORTS-1:0] ing_err_i,
     input logic [NUM_PORTS-1:0] buf_err_valid_i,
     input tls_err_t [NUM_PORTS-1:0] buf_err_i,
-    output logic [NUM_PORTS-1:0][2:0] err_report_o  // fatal, nonfatal, correctable
+    output logic [NUM_PORTS-1:0][2:0] err_report_o,  // fatal, nonfatal, correctable
+    output logic [NUM_PORTS-1:0] msi_req_o,
+    output logic [NUM_PORTS-1:0][63:0] msi_addr_o,
+    output logic [NUM_PORTS-1:0][15:0] msi_data_o
 );
 
   // REQUEST STAGE
@@ -92,13 +98,19 @@ module tls_cfg
         .dev_num_i   (dev_num),
         .link_up_i   (link_up_i[p]),
         .link_state_i(link_state_i[p]),
+        .rx_valid_i  (rx_valid_i[p]),
+        .rx_dw0_i    (rx_dw0_i[p]),
+        .rx_dw1_i    (rx_dw1_i[p]),
         .err_valid_i ({buf_err_valid_i[p], ing_err_valid_i[p]}),
         .err_i       ({buf_err_i[p], ing_err_i[p]}),
         .route_o     (route_o[p]),
         .arb_weight_o(arb_weight_o[p]),
         .pm_policy_o (pm_policy_o[p]),
         .aspm_ctl_o  (aspm_ctl_o[p]),
-        .err_report_o(err_report_o[p])
+        .err_report_o(err_report_o[p]),
+        .msi_req_o   (msi_req_o[p]),
+        .msi_addr_o  (msi_addr_o[p]),
+        .msi_data_o  (msi_data_o[p])
     );
   end
 

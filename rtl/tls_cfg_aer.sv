@@ -26,7 +26,7 @@ module tls_cfg_aer
     output logic fatal_detected_o,
     output logic ur_detected_o,
     output logic poisoned_o,
-    output logic completer_abort_o,
+    output logic target_abort_o,  // request completed with CA
     output logic system_error_o,  // ERR_NONFATAL or ERR_FATAL requested this cycle
     output logic [2:0] err_report_o  // fatal, nonfatal, correctable
 );
@@ -174,7 +174,7 @@ module tls_cfg_aer
     fatal_detected_o = 1'b0;
     ur_detected_o = 1'b0;
     poisoned_o = 1'b0;
-    completer_abort_o = 1'b0;
+    target_abort_o = 1'b0;
     for (int i = 0; i < NUM_ERR; i++) begin
       if (err_event[i]) begin
         if (err_advisory[i]) begin
@@ -190,8 +190,9 @@ module tls_cfg_aer
         if (err_q[i].code == ERR_POISONED) begin
           poisoned_o = 1'b1;
         end
-        if (err_q[i].code == ERR_COMPLETER_ABORT) begin
-          completer_abort_o = 1'b1;
+        if ((err_q[i].code == ERR_COMPLETER_ABORT) ||
+            ((err_q[i].code == ERR_ACS) && !err_posted[i])) begin
+          target_abort_o = 1'b1;
         end
       end
     end

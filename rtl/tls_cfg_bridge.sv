@@ -19,13 +19,21 @@ module tls_cfg_bridge
     input logic [4:0] dev_num_i,
     input logic link_up_i,
     input tls_link_e link_state_i,
+    input logic rx_valid_i,  // one-word TLP taken at this port, no error
+    /* verilator lint_off UNUSEDSIGNAL */  // Fmt, Type and the message code are decoded
+    input tls_hdr_dw0_t rx_dw0_i,
+    input tls_req_dw1_t rx_dw1_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic [1:0] err_valid_i,  // ingress, buffer
     input tls_err_t [1:0] err_i,
     output tls_route_t route_o,
     output logic [NUM_PORTS-1:0][3:0] arb_weight_o,  // [source]
     output tls_pm_policy_t pm_policy_o,
     output logic [1:0] aspm_ctl_o,
-    output logic [2:0] err_report_o  // fatal, nonfatal, correctable
+    output logic [2:0] err_report_o,  // fatal, nonfatal, correctable
+    output logic msi_req_o,
+    output logic [63:0] msi_addr_o,
+    output logic [15:0] msi_data_o
 );
 
   // CONSTANTS
@@ -56,6 +64,8 @@ module tls_cfg_bridge
   localparam logic [WORD_IDX_W-1:0] REG_DEV_CTL = 7'h14;
   localparam logic [WORD_IDX_W-1:0] REG_LINK_CAP = 7'h15;
   localparam logic [WORD_IDX_W-1:0] REG_LINK_CTL = 7'h16;
+  localparam logic [WORD_IDX_W-1:0] REG_SLOT_CAP = 7'h17;
+  localparam logic [WORD_IDX_W-1:0] REG_SLOT_CTL = 7'h18;
   localparam logic [WORD_IDX_W-1:0] REG_LINK_CAP2 = 7'h1d;
   localparam logic [WORD_IDX_W-1:0] REG_LINK_CTL2 = 7'h1e;
   localparam logic [WORD_IDX_W-1:0] REG_MSI_CTL = 7'h21;
@@ -117,6 +127,7 @@ module tls_cfg_bridge
     logic sec_master_parity;
     logic sec_sig_target_abort;
     logic sec_det_parity;
+    logic sec_system_error;
     logic [11:0] mem_base;
     logic [11:0] mem_limit;
     logic [11:0] pref_base;
@@ -148,6 +159,9 @@ module tls_cfg_bridge
     logic common_clock;
     logic ext_synch;
     logic [3:0] target_speed;
+    logic hot_plug_int_en;
+    logic dll_changed_en;
+    logic dll_changed;
     logic msi_en;
     logic [2:0] msi_mme;
     logic [29:0] msi_addr;
@@ -216,6 +230,7 @@ module tls_cfg_bridge
     word[REG_IO][15:12] = regs_q.io_limit;
     word[REG_IO][24] = regs_q.sec_master_parity;
     word[REG_IO][27] = regs_q.sec_sig_target_abort;
+    word[REG_IO][30] = regs_q.sec_system_error;
     word[REG_IO][31] = regs_q.sec_det_parity;
 
     word[REG_MEM] = {regs_q.mem_limit, 4'h0, regs_q.mem_base, 4'h0};
@@ -237,7 +252,7 @@ module tls_cfg_bridge
     word[REG_PM_CSR][8] = regs_q.pme_en;
 
     // PCI Express
-    word[REG_EXP_CAP] = {8'h00, PORT_TYPE, 4'h2, CAP_PTR_MSI, 8'h10};
+    word[REG_EXP_CAP] = {7'h00, !IS_UP, PORT_TYPE, 4'h2, CAP_PTR_MSI, 8'h10};
     word[REG_DEV_CAP][2:0] = MPS_SUPPORTED;
     word[REG_DEV_CAP][5] = 1'b1;  // extended tags
     word[REG_DEV_CAP][15] = 1'b1;  // role-based error reporting
@@ -272,6 +287,18 @@ module tls_cfg_bridge
     word[REG_LINK_CTL][25:20] = link_up_i ? LINK_WIDTH : 6'd0;
     word[REG_LINK_CTL][27] = !IS_UP && (link_state_i == LINK_RECOVERY);
     word[REG_LINK_CTL][29] = !IS_UP && link_up_i;
+
+    // Hot-plug slot of a downstream port, Data Link Layer State Changed only
+    if (!IS_UP) begin
+      word[REG_SLOT_CAP][5] = 1'b1;  // hot-plug surprise
+      word[REG_SLOT_CAP][6] = 1'b1;  // hot-plug capable
+      word[REG_SLOT_CAP][18] = 1'b1;  // no command completed
+      word[REG_SLOT_CAP][31:19] = 13'(PORT);
+      word[REG_SLOT_CTL][5] = regs_q.hot_plug_int_en;
+      word[REG_SLOT_CTL][12] = regs_q.dll_changed_en;
+      word[REG_SLOT_CTL][22] = link_up_i;  // presence detected in band
+      word[REG_SLOT_CTL][24] = regs_q.dll_changed;
+    end
 
     word[REG_LINK_CAP2][7:1] = 7'b0001111;
     word[REG_LINK_CTL2][3:0] = regs_q.target_speed;
@@ -344,7 +371,7 @@ module tls_cfg_bridge
   logic fatal_detected;
   logic ur_detected;
   logic poisoned;
-  logic completer_abort;
+  logic target_abort;
   logic system_error;
 
   assign aer_write = write && (word_idx >= REG_AER_FIRST) && (word_idx <= REG_AER_LAST);
@@ -370,10 +397,34 @@ module tls_cfg_bridge
       .fatal_detected_o    (fatal_detected),
       .ur_detected_o       (ur_detected),
       .poisoned_o          (poisoned),
-      .completer_abort_o   (completer_abort),
+      .target_abort_o      (target_abort),
       .system_error_o      (system_error),
       .err_report_o        (err_report_o)
   );
+
+  // ERROR MESSAGES FROM BELOW
+  logic err_msg_received;
+
+  assign err_msg_received = !IS_UP && rx_valid_i && (rx_dw0_i.fmt == FMT_4DW) &&
+      (rx_dw0_i.tlp_type == {TYPE_MSG_HI[2:1], MSG_ROUTE_RC}) &&
+      (({rx_dw1_i.last_be, rx_dw1_i.first_be} == MSG_ERR_NONFATAL) ||
+       ({rx_dw1_i.last_be, rx_dw1_i.first_be} == MSG_ERR_FATAL));
+
+  // LINK STATE CHANGE
+  // The previous link state is kept apart from the registers, so a change during a Secondary
+  // Bus Reset is still seen once the registers are released.
+  logic link_active_q;
+  logic link_changed;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      link_active_q <= 1'b0;
+    end else begin
+      link_active_q <= link_up_i;
+    end
+  end
+
+  assign link_changed = !IS_UP && (link_up_i != link_active_q);
 
   // REGISTER UPDATE
   function automatic logic [31:0] merge(logic [31:0] current, logic [31:0] wdata,
@@ -412,6 +463,7 @@ module tls_cfg_bridge
           regs_d.io_limit = m[15:12];
           regs_d.sec_master_parity = regs_q.sec_master_parity && !clear[24];
           regs_d.sec_sig_target_abort = regs_q.sec_sig_target_abort && !clear[27];
+          regs_d.sec_system_error = regs_q.sec_system_error && !clear[30];
           regs_d.sec_det_parity = regs_q.sec_det_parity && !clear[31];
         end
         REG_MEM: begin
@@ -460,6 +512,13 @@ module tls_cfg_bridge
           regs_d.aspm = m[1:0];
           regs_d.common_clock = m[6];
           regs_d.ext_synch = m[7];
+        end
+        REG_SLOT_CTL: begin
+          if (!IS_UP) begin
+            regs_d.hot_plug_int_en = m[5];
+            regs_d.dll_changed_en = m[12];
+            regs_d.dll_changed = regs_q.dll_changed && !clear[24];
+          end
         end
         REG_LINK_CTL2: regs_d.target_speed = m[3:0];
         REG_MSI_CTL: begin
@@ -516,7 +575,7 @@ module tls_cfg_bridge
         regs_d.sec_master_parity = regs_d.sec_master_parity || regs_q.sec_parity_resp;
       end
     end
-    if (completer_abort) begin
+    if (target_abort) begin
       if (IS_UP) begin
         regs_d.sig_target_abort = 1'b1;
       end else begin
@@ -525,6 +584,12 @@ module tls_cfg_bridge
     end
     if (system_error && regs_q.serr_en) begin
       regs_d.sig_system_error = 1'b1;
+    end
+    if (err_msg_received) begin
+      regs_d.sec_system_error = 1'b1;
+    end
+    if (link_changed) begin
+      regs_d.dll_changed = 1'b1;
     end
 
     if (bus_reset_i) begin
@@ -556,7 +621,7 @@ module tls_cfg_bridge
     route_o.mem_en = regs_q.mem_en;
     route_o.io_en = regs_q.io_en;
     route_o.bus_master = regs_q.bus_master;
-    route_o.serr_en = regs_q.serr_en;
+    route_o.serr_en = regs_q.sec_serr_en;  // forwarding of error messages from below
     route_o.sec_bus_reset = regs_q.sec_bus_reset;
     route_o.mps_code = regs_q.mps;
     route_o.acs_src_valid = regs_q.acs_src_valid;
@@ -574,6 +639,26 @@ module tls_cfg_bridge
       };
   assign aspm_ctl_o = regs_q.aspm;
 
+  // MSI
+  logic msi_cond;
+  logic msi_cond_q;
+
+  assign msi_cond = regs_q.msi_en && regs_q.bus_master && (regs_q.power_state == 2'b00) &&
+      regs_q.hot_plug_int_en && regs_q.dll_changed_en && regs_q.dll_changed;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      msi_cond_q <= 1'b0;
+      msi_req_o  <= 1'b0;
+    end else begin
+      msi_cond_q <= msi_cond;
+      msi_req_o  <= msi_cond && !msi_cond_q;
+    end
+  end
+
+  assign msi_addr_o = {regs_q.msi_addr_upper, regs_q.msi_addr, 2'b00};
+  assign msi_data_o = regs_q.msi_data;
+
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_acc_known :
@@ -587,6 +672,19 @@ module tls_cfg_bridge
       acc_valid_i && !acc_write_i
   ) |-> (rdata_o == '0))
   else $error("tls_cfg_bridge: read data without a read");
+
+  a_msi_enabled :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) msi_req_o |-> $past(
+      regs_q.msi_en && regs_q.bus_master
+  ))
+  else $error("tls_cfg_bridge: MSI requested while MSI or Bus Master Enable is off");
+
+  if (IS_UP) begin : g_up_assert
+    a_upstream_no_slot :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !regs_q.dll_changed && !regs_q.hot_plug_int_en && !regs_q.sec_system_error)
+    else $error("tls_cfg_bridge: slot or secondary error state set in the upstream bridge");
+  end
 
   a_power_state_supported :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

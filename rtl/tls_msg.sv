@@ -1,32 +1,39 @@
-// Internal source: completions built by the switch and generated messages.
+// Internal source: completions built by the switch, generated messages and MSI writes.
 module tls_msg
   import tls_pkg::*;
 #(
     parameter tls_cfg_t CFG = CFG_DEFAULT,
     localparam int unsigned NUM_PORTS = CFG.num_dsp + 1
 ) (
-    input  logic                              clk_i,
-    input  logic                              rst_ni,
-    input  tls_id_t      [NUM_PORTS-1:0]      bridge_id_i,
+    input logic clk_i,
+    input logic rst_ni,
+    input tls_id_t [NUM_PORTS-1:0] bridge_id_i,
     /* verilator lint_off UNUSEDSIGNAL */  // no generated message depends on the bridge windows
-    input  tls_route_t   [NUM_PORTS-1:0]      route_i,
+    input tls_route_t [NUM_PORTS-1:0] route_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  tls_word_t    [NUM_PORTS-1:0]      cpl_req_word_i,   // word 0 of the request, per egress
-    input  logic         [NUM_PORTS-1:0][2:0] cpl_status_i,
-    output tls_word_t    [NUM_PORTS-1:0]      cpl_word_o,       // completion, combinational
-    output logic                              msg_valid_o,
-    output tls_word_t                         msg_word_o,
-    input  logic                              msg_ready_i,
-    input  logic                              consume_valid_i,
-    input  tls_consume_t                      consume_i,
-    input  logic         [NUM_PORTS-1:0][2:0] err_report_i,
-    input  logic                              pme_to_ack_req_i
+    input tls_word_t [NUM_PORTS-1:0] cpl_req_word_i,  // word 0 of the request, per egress
+    input logic [NUM_PORTS-1:0][2:0] cpl_status_i,
+    output tls_word_t [NUM_PORTS-1:0] cpl_word_o,  // completion, combinational
+    output logic msg_valid_o,
+    output tls_word_t msg_word_o,
+    output tls_qinfo_t msg_info_o,
+    input logic msg_ready_i,
+    input logic consume_valid_i,
+    input tls_consume_t consume_i,
+    input logic [NUM_PORTS-1:0][2:0] err_report_i,
+    input logic pme_to_ack_req_i,
+    input logic [NUM_PORTS-1:0] msi_req_i,
+    input logic [NUM_PORTS-1:0][63:0] msi_addr_i,
+    input logic [NUM_PORTS-1:0][15:0] msi_data_i
 );
 
   localparam int unsigned NUM_WIRES = 4;
   localparam int unsigned NUM_SEVERITIES = 3;  // correctable, nonfatal, fatal
   localparam int unsigned DW_W = 32;
   localparam logic [1:0] MSG_TYPE_TOP = 2'b10;  // Type[4:3] of every message
+  localparam logic [UP_DWC_W-1:0] MSG_DWC = UP_DWC_W'(4);
+  localparam logic [UP_DWC_W-1:0] MSI_DWC_3DW = UP_DWC_W'(4);  // header and one data dword
+  localparam logic [UP_DWC_W-1:0] MSI_DWC_4DW = UP_DWC_W'(5);
 
   function automatic logic [7:0] err_code(int unsigned severity);
     case (severity)
@@ -87,6 +94,7 @@ module tls_msg
   logic [NUM_WIRES-1:0] intx_level_q;
   logic [NUM_WIRES-1:0][1:0] intx_changes_q;  // changes not yet reported, at most two
   logic [NUM_WIRES-1:0] intx_pending;
+  logic [NUM_PORTS-1:0] msi_pending_q;
 
   // A pulse shorter than the wait for egress 0 is still reported as Assert then Deassert,
   // so up to two changes of a wire are kept. A third cancels the oldest pair.
@@ -95,8 +103,12 @@ module tls_msg
   end
 
   // SELECTION
-  // Fixed priority: errors by severity, then PME_TO_Ack, then INTx A to D.
+  // Fixed priority: errors by severity, then PME_TO_Ack, then INTx A to D, then MSI by port.
   logic select_valid;
+  logic select_msi;
+  logic [63:0] select_addr;
+  logic [15:0] select_data;
+  logic [NUM_PORTS-1:0] msi_clear;
   tls_msg_route_e select_route;
   logic [7:0] select_code;
   tls_id_t select_id;
@@ -106,6 +118,10 @@ module tls_msg
 
   always_comb begin
     select_valid = 1'b0;
+    select_msi = 1'b0;
+    select_addr = '0;
+    select_data = '0;
+    msi_clear = '0;
     select_route = MSG_ROUTE_RC;
     select_code = '0;
     select_id = '0;
@@ -142,11 +158,25 @@ module tls_msg
         intx_clear[w] = 1'b1;
       end
     end
+
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (!select_valid && msi_pending_q[p]) begin
+        select_valid = 1'b1;
+        select_msi = 1'b1;
+        select_id = bridge_id_i[p];
+        select_addr = msi_addr_i[p];
+        select_data = msi_data_i[p];
+        msi_clear[p] = 1'b1;
+      end
+    end
   end
 
   // OUTPUT REGISTER
   logic load;
   logic msg_valid_q;
+  logic msg_msi_q;
+  logic [63:0] msg_addr_q;
+  logic [15:0] msg_data_q;
   tls_msg_route_e msg_route_q;
   logic [7:0] msg_code_q;
   tls_id_t msg_id_q;
@@ -156,12 +186,18 @@ module tls_msg
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       msg_valid_q <= 1'b0;
+      msg_msi_q <= 1'b0;
+      msg_addr_q <= '0;
+      msg_data_q <= '0;
       msg_route_q <= MSG_ROUTE_RC;
       msg_code_q <= '0;
       msg_id_q <= '0;
     end else if (load) begin
       msg_valid_q <= select_valid;
       if (select_valid) begin
+        msg_msi_q <= select_msi;
+        msg_addr_q <= select_addr;
+        msg_data_q <= select_data;
         msg_route_q <= select_route;
         msg_code_q <= select_code;
         msg_id_q <= select_id;
@@ -175,6 +211,7 @@ module tls_msg
     if (!rst_ni) begin
       err_pending_q <= '0;
       ack_pending_q <= 1'b0;
+      msi_pending_q <= '0;
       intx_sent_q <= '0;
       intx_level_q <= '0;
       intx_changes_q <= '0;
@@ -182,6 +219,7 @@ module tls_msg
       intx_level_q  <= intx_level;
       err_pending_q <= (err_pending_q & ~(load ? err_clear : '0)) | err_report_i;
       ack_pending_q <= (ack_pending_q && !(load && ack_clear)) || pme_to_ack_req_i;
+      msi_pending_q <= (msi_pending_q & ~(load ? msi_clear : '0)) | msi_req_i;
       for (int w = 0; w < NUM_WIRES; w++) begin
         if (load && intx_clear[w]) begin
           intx_sent_q[w] <= !intx_sent_q[w];
@@ -198,21 +236,53 @@ module tls_msg
   end
 
   // MESSAGE WORD
+  // An MSI uses the 3-dword header when the upper address is zero. Its data dword carries
+  // Message Data little-endian, byte 0 in bits 31:24 as on the link.
   tls_hdr_dw0_t msg_dw0;
   tls_req_dw1_t msg_dw1;
+  logic msi_long;
+  logic [DW_W-1:0] msi_dword;
+
+  assign msi_long  = (msg_addr_q[63:32] != '0);
+  assign msi_dword = {msg_data_q[7:0], msg_data_q[15:8], 16'h0000};
 
   always_comb begin
     msg_dw0 = '0;
-    msg_dw0.fmt = FMT_4DW;
-    msg_dw0.tlp_type = {MSG_TYPE_TOP, msg_route_q};
-
     msg_dw1.requester_id = msg_id_q;
     msg_dw1.tag = '0;
-    {msg_dw1.last_be, msg_dw1.first_be} = msg_code_q;
-
     msg_word_o = '0;
+
+    if (msg_msi_q) begin
+      msg_dw0.fmt = msi_long ? FMT_4DW_DATA : FMT_3DW_DATA;
+      msg_dw0.tlp_type = TYPE_MEM;
+      msg_dw0.length = 10'd1;
+      msg_dw1.last_be = 4'h0;
+      msg_dw1.first_be = 4'hf;
+      if (msi_long) begin
+        msg_word_o[2*DW_W+:DW_W] = msg_addr_q[63:32];
+        msg_word_o[3*DW_W+:DW_W] = msg_addr_q[31:0];
+        msg_word_o[4*DW_W+:DW_W] = msi_dword;
+      end else begin
+        msg_word_o[2*DW_W+:DW_W] = msg_addr_q[31:0];
+        msg_word_o[3*DW_W+:DW_W] = msi_dword;
+      end
+    end else begin
+      msg_dw0.fmt = FMT_4DW;
+      msg_dw0.tlp_type = {MSG_TYPE_TOP, msg_route_q};
+      {msg_dw1.last_be, msg_dw1.first_be} = msg_code_q;
+    end
+
     msg_word_o[0*DW_W+:DW_W] = msg_dw0;
     msg_word_o[1*DW_W+:DW_W] = msg_dw1;
+  end
+
+  always_comb begin
+    msg_info_o = '0;
+    msg_info_o.action = ACT_FORWARD;
+    msg_info_o.cls = CLS_P;
+    msg_info_o.nwords = tls_widx_t'(1);
+    msg_info_o.last_dwc = !msg_msi_q ? MSG_DWC : (msi_long ? MSI_DWC_4DW : MSI_DWC_3DW);
+    msg_info_o.dcred = TLP_DCRED_W'(msg_msi_q);
   end
 
   assign msg_valid_o = msg_valid_q;
@@ -226,16 +296,23 @@ module tls_msg
     else $error("tls_msg: wire %0d level not accounted by its reported changes", w);
   end
 
+  a_msi_aligned :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      msg_valid_o && msg_msi_q |-> (msg_addr_q[1:0] == 2'b00))
+  else $error("tls_msg: MSI address not dword aligned");
+
   a_msg_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       msg_valid_o && !msg_ready_i |=> msg_valid_o && $stable(
       msg_word_o
+  ) && $stable(
+      msg_info_o
   ))
   else $error("tls_msg: message changed before it was taken");
 
   a_one_flag_per_message :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
-      {err_clear, ack_clear, intx_clear}
+      {err_clear, ack_clear, intx_clear, msi_clear}
   ))
   else $error("tls_msg: one message selected for two pending flags");
 

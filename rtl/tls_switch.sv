@@ -234,6 +234,12 @@ module tls_switch
   logic [NUM_PORTS-1:0] buf_err_valid;
   tls_err_t [NUM_PORTS-1:0] buf_err;
   logic [NUM_PORTS-1:0][2:0] err_report;
+  logic [NUM_PORTS-1:0] cfg_rx_valid;
+  tls_hdr_dw0_t [NUM_PORTS-1:0] cfg_rx_dw0;
+  tls_req_dw1_t [NUM_PORTS-1:0] cfg_rx_dw1;
+  logic [NUM_PORTS-1:0] msi_req;
+  logic [NUM_PORTS-1:0][63:0] msi_addr;
+  logic [NUM_PORTS-1:0][15:0] msi_data;
 
   tls_cfg #(
       .CFG(CFG)
@@ -252,11 +258,17 @@ module tls_switch
       .aspm_ctl_o     (aspm_ctl),
       .link_up_i      (link_up),
       .link_state_i   (link_state),
+      .rx_valid_i     (cfg_rx_valid),
+      .rx_dw0_i       (cfg_rx_dw0),
+      .rx_dw1_i       (cfg_rx_dw1),
       .ing_err_valid_i(ing_err_valid),
       .ing_err_i      (ing_err),
       .buf_err_valid_i(buf_err_valid),
       .buf_err_i      (buf_err),
-      .err_report_o   (err_report)
+      .err_report_o   (err_report),
+      .msi_req_o      (msi_req),
+      .msi_addr_o     (msi_addr),
+      .msi_data_o     (msi_data)
   );
 
   // INGRESS AND SOURCE BUFFERS
@@ -368,6 +380,14 @@ module tls_switch
     );
   end
 
+  // One-word TLPs that the buffer takes without an error, for the bridges' received messages
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_cfg_rx
+    assign cfg_rx_valid[p] = ing_valid[p] && ing_ready[p] && ing_word[p].sop && ing_word[p].eop &&
+        !ing_word[p].fail && (ing_desc[p].err == ERR_NONE);
+    assign cfg_rx_dw0[p] = tls_hdr_dw0_t'(ing_word[p].data[31:0]);
+    assign cfg_rx_dw1[p] = tls_req_dw1_t'(ing_word[p].data[63:32]);
+  end
+
   assign cfg_req_valid = port_cfg_req_valid[0];
   assign cfg_req = port_cfg_req[0];
 
@@ -411,6 +431,7 @@ module tls_switch
   logic msg_valid;
   logic msg_ready;
   tls_word_t msg_word;
+  tls_qinfo_t msg_info;
   logic consume_valid;
   tls_consume_t consume;
 
@@ -452,6 +473,7 @@ module tls_switch
       .cpl_word_i        (cpl_word),
       .msg_valid_i       (msg_valid),
       .msg_word_i        (msg_word),
+      .msg_info_i        (msg_info),
       .msg_ready_o       (msg_ready),
       .consume_valid_o   (consume_valid),
       .consume_o         (consume),
@@ -476,11 +498,15 @@ module tls_switch
       .cpl_word_o      (cpl_word),
       .msg_valid_o     (msg_valid),
       .msg_word_o      (msg_word),
+      .msg_info_o      (msg_info),
       .msg_ready_i     (msg_ready),
       .consume_valid_i (consume_valid),
       .consume_i       (consume),
       .err_report_i    (err_report),
-      .pme_to_ack_req_i(pme_to_ack_req)
+      .pme_to_ack_req_i(pme_to_ack_req),
+      .msi_req_i       (msi_req),
+      .msi_addr_i      (msi_addr),
+      .msi_data_i      (msi_data)
   );
 
   // POWER MANAGEMENT

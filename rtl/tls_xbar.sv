@@ -42,6 +42,7 @@ module tls_xbar
     input tls_word_t [NUM_PORTS-1:0] cpl_word_i,
     input logic msg_valid_i,
     input tls_word_t msg_word_i,
+    input tls_qinfo_t msg_info_i,  // class, credits and length of the generated TLP
     output logic msg_ready_o,
     output logic consume_valid_o,
     output tls_consume_t consume_o,
@@ -92,6 +93,7 @@ module tls_xbar
         .hold_i         (eg_hold_i[e]),
         .drain_i        (eg_drain_i[e]),
         .msg_valid_i    (msg_valid_i && (e == 0)),
+        .msg_info_i     (msg_info_i),
         .msg_ready_o    (msg_ready[e]),
         .cur_valid_i    (cur_valid[e]),
         .next_valid_i   (next_valid[e]),

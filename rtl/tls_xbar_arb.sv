@@ -17,6 +17,7 @@ module tls_xbar_arb
     input logic hold_i,
     input logic drain_i,
     input logic msg_valid_i,
+    input tls_qinfo_t msg_info_i,
     output logic msg_ready_o,
     input logic cur_valid_i,  // stream slots of the egress
     input logic next_valid_i,
@@ -41,7 +42,6 @@ module tls_xbar_arb
   localparam int unsigned CAND_W = $clog2(NUM_CAND);
   localparam int unsigned WEIGHT_W = 4;
   localparam int unsigned NEED_W = TLP_DCRED_W + 1;
-  localparam logic [UP_DWC_W-1:0] MSG_DWC = UP_DWC_W'(4);
 
   // CHOICE REGISTER
   logic                                          arb_valid_q;
@@ -68,6 +68,8 @@ module tls_xbar_arb
   logic       [   NUM_CAND-1:0]                  cand_any;
   logic       [   NUM_CAND-1:0][   WEIGHT_W-1:0] cand_weight;
   logic                                          msg_cand;
+  logic       [     NEED_W-1:0]                  msg_data_need;
+  logic                                          msg_data_ok;
 
   always_comb begin
     for (int c = 0; c < NUM_CLASSES; c++) begin
@@ -102,8 +104,11 @@ module tls_xbar_arb
     assign cand_weight[s] = (weight_i[s] == '0) ? WEIGHT_W'(1) : weight_i[s];
   end
 
+  assign msg_data_need = NEED_W'(msg_info_i.dcred)
+      + (reserve_hit[CLS_P] ? NEED_W'(sel_info_q.dcred) : NEED_W'(0));
+  assign msg_data_ok = avail_i[CLS_P].data_inf || (avail_i[CLS_P].data >= DCRED_W'(msg_data_need));
   assign msg_cand = msg_valid_i && !drain_i && !msg_pending_i && !(arb_valid_q && sel_msg_q)
-      && !lock_q && hdr_ok[CLS_P];
+      && !lock_q && hdr_ok[CLS_P] && msg_data_ok;
   assign cand_any[MSG_CAND] = msg_cand;
   assign cand_weight[MSG_CAND] = WEIGHT_W'(1);
 
@@ -169,15 +174,6 @@ module tls_xbar_arb
   tls_class_e                   pick_cls;
   tls_entry_t                   pick_entry;
   tls_qinfo_t                   pick_info;
-  tls_qinfo_t                   msg_info;
-
-  always_comb begin
-    msg_info = '0;
-    msg_info.action = ACT_FORWARD;
-    msg_info.cls = CLS_P;
-    msg_info.nwords = tls_widx_t'(1);
-    msg_info.last_dwc = MSG_DWC;
-  end
 
   always_comb begin
     pick_ready = '0;
@@ -188,7 +184,7 @@ module tls_xbar_arb
     end
     pick_cls   = rotate_class(last_cls_q, pick_ready);
     pick_entry = '0;
-    pick_info  = msg_info;
+    pick_info  = msg_info_i;
     for (int s = 0; s < NUM_PORTS; s++) begin
       for (int c = 0; c < NUM_CLASSES; c++) begin
         if ((pick_idx == CAND_W'(s)) && (pick_cls == tls_class_e'(c))) begin

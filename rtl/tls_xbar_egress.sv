@@ -50,7 +50,6 @@ module tls_xbar_egress
   localparam int unsigned DEPTH = CFG.out_fifo_words;
   localparam int unsigned CNT_W = $clog2(DEPTH + 1);
   localparam logic [UP_DWC_W-1:0] FULL_DWC = UP_DWC_W'(WORD_DW);
-  localparam logic [UP_DWC_W-1:0] MSG_DWC = UP_DWC_W'(4);
   localparam bit TAKES_CONSUME = (PORT == 0);
 
   // One TLP granted to this egress
@@ -198,7 +197,7 @@ module tls_xbar_egress
     start_slot.entry = start_entry_i;
     start_slot.cls = start_info_i.cls;
     start_slot.dcred = start_info_i.dcred;
-    start_slot.last_dwc = start_msg_i ? MSG_DWC : start_info_i.last_dwc;
+    start_slot.last_dwc = start_info_i.last_dwc;
     start_slot.cpl_status = start_info_i.cpl_status;
     start_slot.msg_code = start_info_i.msg_code;
     start_slot.marker = start_info_i.marker;

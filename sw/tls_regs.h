@@ -240,8 +240,29 @@
 #define TLS_LINK_STS_TRAINING (1u << 27)
 #define TLS_LINK_STS_DLL_ACTIVE (1u << 29)
 
-#define TLS_SLOT_CAP 0x05Cu /* reads 0 */
-#define TLS_SLOT_CTL 0x060u
+#define TLS_SLOT_CAP 0x05Cu /* downstream bridges, reads 0 upstream */
+#define TLS_SLOT_CAP_ATTN_BUTTON (1u << 0)
+#define TLS_SLOT_CAP_POWER_CTL (1u << 1)
+#define TLS_SLOT_CAP_MRL_SENSOR (1u << 2)
+#define TLS_SLOT_CAP_ATTN_IND (1u << 3)
+#define TLS_SLOT_CAP_POWER_IND (1u << 4)
+#define TLS_SLOT_CAP_HP_SURPRISE (1u << 5)
+#define TLS_SLOT_CAP_HP_CAPABLE (1u << 6)
+#define TLS_SLOT_CAP_POWER_LIMIT_SHIFT 7
+#define TLS_SLOT_CAP_POWER_LIMIT_MASK 0x00007F80u
+#define TLS_SLOT_CAP_POWER_SCALE_SHIFT 15
+#define TLS_SLOT_CAP_POWER_SCALE_MASK 0x00018000u
+#define TLS_SLOT_CAP_INTERLOCK (1u << 17)
+#define TLS_SLOT_CAP_NO_CMD_COMPLETED (1u << 18)
+#define TLS_SLOT_CAP_PHYS_SLOT_SHIFT 19
+#define TLS_SLOT_CAP_PHYS_SLOT_MASK 0xFFF80000u
+
+#define TLS_SLOT_CTL 0x060u /* downstream bridges, reads 0 upstream */
+#define TLS_SLOT_CTL_HP_INT_EN (1u << 5)
+#define TLS_SLOT_CTL_DLL_CHANGED_EN (1u << 12)
+#define TLS_SLOT_STS_PRESENCE (1u << 22)
+#define TLS_SLOT_STS_DLL_CHANGED (1u << 24)
+
 #define TLS_ROOT_CTL 0x064u
 #define TLS_ROOT_STS 0x068u
 #define TLS_DEV_CAP2 0x06Cu
