@@ -248,12 +248,13 @@ message with a one-cycle ``err_report_o`` pulse one cycle later.
 The bridges see a TLP their port receives only through ``rx_valid_i``: one
 cycle for each one-word TLP that the source buffer takes, ends without
 ``fail`` and carries no ingress error, with header dwords 0 and 1. A
-downstream bridge sets Received System Error from it. Its Data Link Layer
-State Changed bit compares ``link_up`` with its value one cycle earlier,
-held in a flop outside the register struct so that a Secondary Bus Reset does
-not hide a later change. The MSI request is the registered rising edge of the
-AND of the enables and that status bit, and the bridge passes its MSI address
-and data beside it.
+downstream bridge sets Received System Error from it. ``tls_cfg_slot`` in
+each downstream bridge holds Slot Control and Slot Status. Data Link Layer
+State Changed compares ``link_up`` with its value one cycle earlier. That
+flop is not cleared by a Secondary Bus Reset, so a change that happens during
+one is dropped with the rest of the slot state. The MSI request is the
+registered rising edge of the AND of the enables and that status bit, and the
+bridge passes its MSI address and data beside it.
 
 Internal source
 ---------------

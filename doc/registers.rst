@@ -516,12 +516,12 @@ Offset  Bits   Field                        Access  Reset
 0x154   0      ACS Source Validation        RW      0
 0x154   1      ACS P2P Request Redirect     RW      0
 0x154   2      ACS P2P Completion Redirect  RW      0
-0x158   7:0    Posted header credits        RO      CFG.up_ph (28) or CFG.dn_ph (12)
-0x158   19:8   Posted data credits          RO      CFG.up_pd (448) or CFG.dn_pd (192)
+0x158   7:0    Posted header credits        RO      CFG.up_ph (112) or CFG.dn_ph (56)
+0x158   19:8   Posted data credits          RO      CFG.up_pd (1024) or CFG.dn_pd (512)
 0x15C   7:0    Non-posted header credits    RO      CFG.up_nph (16) or CFG.dn_nph (8)
 0x15C   19:8   Non-posted data credits      RO      CFG.up_npd (4) or CFG.dn_npd (4)
-0x160   7:0    Completion header credits    RO      CFG.up_cplh (28) or CFG.dn_cplh (12)
-0x160   19:8   Completion data credits      RO      CFG.up_cpld (448) or CFG.dn_cpld (192)
+0x160   7:0    Completion header credits    RO      CFG.up_cplh (112) or CFG.dn_cplh (56)
+0x160   19:8   Completion data credits      RO      CFG.up_cpld (1024) or CFG.dn_cpld (512)
 ======  =====  ===========================  ======  ========================================
 
 The timers count idle cycles of the core clock. The weight of source ``s``

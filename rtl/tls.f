@@ -23,6 +23,7 @@ rtl/tls_xbar_sched.sv
 rtl/tls_xbar_egress.sv
 rtl/tls_xbar.sv
 rtl/tls_cfg_aer.sv
+rtl/tls_cfg_slot.sv
 rtl/tls_cfg_bridge.sv
 rtl/tls_cfg.sv
 rtl/tls_msg_cpl.sv

@@ -159,9 +159,6 @@ module tls_cfg_bridge
     logic common_clock;
     logic ext_synch;
     logic [3:0] target_speed;
-    logic hot_plug_int_en;
-    logic dll_changed_en;
-    logic dll_changed;
     logic msi_en;
     logic [2:0] msi_mme;
     logic [29:0] msi_addr;
@@ -202,6 +199,8 @@ module tls_cfg_bridge
   // REGISTER WORDS
   logic [WORDS-1:0][31:0] word;
   logic [AER_WORDS-1:0][31:0] aer_word;
+  logic [31:0] slot_cap_word;
+  logic [31:0] slot_ctl_word;
 
   always_comb begin
     word = '0;
@@ -288,17 +287,8 @@ module tls_cfg_bridge
     word[REG_LINK_CTL][27] = !IS_UP && (link_state_i == LINK_RECOVERY);
     word[REG_LINK_CTL][29] = !IS_UP && link_up_i;
 
-    // Hot-plug slot of a downstream port, Data Link Layer State Changed only
-    if (!IS_UP) begin
-      word[REG_SLOT_CAP][5] = 1'b1;  // hot-plug surprise
-      word[REG_SLOT_CAP][6] = 1'b1;  // hot-plug capable
-      word[REG_SLOT_CAP][18] = 1'b1;  // no command completed
-      word[REG_SLOT_CAP][31:19] = 13'(PORT);
-      word[REG_SLOT_CTL][5] = regs_q.hot_plug_int_en;
-      word[REG_SLOT_CTL][12] = regs_q.dll_changed_en;
-      word[REG_SLOT_CTL][22] = link_up_i;  // presence detected in band
-      word[REG_SLOT_CTL][24] = regs_q.dll_changed;
-    end
+    word[REG_SLOT_CAP] = slot_cap_word;
+    word[REG_SLOT_CTL] = slot_ctl_word;
 
     word[REG_LINK_CAP2][7:1] = 7'b0001111;
     word[REG_LINK_CTL2][3:0] = regs_q.target_speed;
@@ -410,22 +400,6 @@ module tls_cfg_bridge
       (({rx_dw1_i.last_be, rx_dw1_i.first_be} == MSG_ERR_NONFATAL) ||
        ({rx_dw1_i.last_be, rx_dw1_i.first_be} == MSG_ERR_FATAL));
 
-  // LINK STATE CHANGE
-  // The previous link state is kept apart from the registers, so a change during a Secondary
-  // Bus Reset is still seen once the registers are released.
-  logic link_active_q;
-  logic link_changed;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      link_active_q <= 1'b0;
-    end else begin
-      link_active_q <= link_up_i;
-    end
-  end
-
-  assign link_changed = !IS_UP && (link_up_i != link_active_q);
-
   // REGISTER UPDATE
   function automatic logic [31:0] merge(logic [31:0] current, logic [31:0] wdata,
                                         logic [31:0] mask);
@@ -513,13 +487,6 @@ module tls_cfg_bridge
           regs_d.common_clock = m[6];
           regs_d.ext_synch = m[7];
         end
-        REG_SLOT_CTL: begin
-          if (!IS_UP) begin
-            regs_d.hot_plug_int_en = m[5];
-            regs_d.dll_changed_en = m[12];
-            regs_d.dll_changed = regs_q.dll_changed && !clear[24];
-          end
-        end
         REG_LINK_CTL2: regs_d.target_speed = m[3:0];
         REG_MSI_CTL: begin
           regs_d.msi_en  = m[16];
@@ -588,9 +555,6 @@ module tls_cfg_bridge
     if (err_msg_received) begin
       regs_d.sec_system_error = 1'b1;
     end
-    if (link_changed) begin
-      regs_d.dll_changed = 1'b1;
-    end
 
     if (bus_reset_i) begin
       regs_d = REGS_RESET;
@@ -639,21 +603,29 @@ module tls_cfg_bridge
       };
   assign aspm_ctl_o = regs_q.aspm;
 
-  // MSI
-  logic msi_cond;
-  logic msi_cond_q;
-
-  assign msi_cond = regs_q.msi_en && regs_q.bus_master && (regs_q.power_state == 2'b00) &&
-      regs_q.hot_plug_int_en && regs_q.dll_changed_en && regs_q.dll_changed;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      msi_cond_q <= 1'b0;
-      msi_req_o  <= 1'b0;
-    end else begin
-      msi_cond_q <= msi_cond;
-      msi_req_o  <= msi_cond && !msi_cond_q;
-    end
+  // HOT-PLUG SLOT AND MSI
+  if (IS_UP) begin : g_no_slot
+    assign slot_cap_word = '0;
+    assign slot_ctl_word = '0;
+    assign msi_req_o = 1'b0;
+  end else begin : g_slot
+    tls_cfg_slot #(
+        .PORT(PORT)
+    ) u_slot (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .bus_reset_i (bus_reset_i),
+        .link_up_i   (link_up_i),
+        .wr_valid_i  (write && (word_idx == REG_SLOT_CTL)),
+        .wr_data_i   (acc_wdata_i),
+        .wr_mask_i   (be_mask),
+        .cap_word_o  (slot_cap_word),
+        .ctl_word_o  (slot_ctl_word),
+        .msi_en_i    (regs_q.msi_en),
+        .bus_master_i(regs_q.bus_master),
+        .d0_i        (regs_q.power_state == 2'b00),
+        .msi_req_o   (msi_req_o)
+    );
   end
 
   assign msi_addr_o = {regs_q.msi_addr_upper, regs_q.msi_addr, 2'b00};
@@ -673,17 +645,10 @@ module tls_cfg_bridge
   ) |-> (rdata_o == '0))
   else $error("tls_cfg_bridge: read data without a read");
 
-  a_msi_enabled :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) msi_req_o |-> $past(
-      regs_q.msi_en && regs_q.bus_master
-  ))
-  else $error("tls_cfg_bridge: MSI requested while MSI or Bus Master Enable is off");
-
   if (IS_UP) begin : g_up_assert
-    a_upstream_no_slot :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        !regs_q.dll_changed && !regs_q.hot_plug_int_en && !regs_q.sec_system_error)
-    else $error("tls_cfg_bridge: slot or secondary error state set in the upstream bridge");
+    a_upstream_no_system_error :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !regs_q.sec_system_error)
+    else $error("tls_cfg_bridge: Received System Error set in the upstream bridge");
   end
 
   a_power_state_supported :
