@@ -27,7 +27,8 @@ module tls_cfg_aer
     output logic ur_detected_o,
     output logic poisoned_o,
     output logic target_abort_o,  // request completed with CA
-    output logic system_error_o,  // ERR_NONFATAL or ERR_FATAL requested this cycle
+    output logic nonfatal_request_o,  // ERR_NONFATAL requested this cycle
+    output logic fatal_request_o,
     output logic [2:0] err_report_o  // fatal, nonfatal, correctable
 );
 
@@ -198,7 +199,8 @@ module tls_cfg_aer
     end
   end
 
-  assign system_error_o = nonfatal_request || fatal_request;
+  assign nonfatal_request_o = nonfatal_request;
+  assign fatal_request_o = fatal_request;
 
   // REGISTER UPDATE
   logic [31:0] clear;

@@ -362,7 +362,8 @@ module tls_cfg_bridge
   logic ur_detected;
   logic poisoned;
   logic target_abort;
-  logic system_error;
+  logic nonfatal_request;
+  logic fatal_request;
 
   assign aer_write = write && (word_idx >= REG_AER_FIRST) && (word_idx <= REG_AER_LAST);
 
@@ -388,7 +389,8 @@ module tls_cfg_bridge
       .ur_detected_o       (ur_detected),
       .poisoned_o          (poisoned),
       .target_abort_o      (target_abort),
-      .system_error_o      (system_error),
+      .nonfatal_request_o  (nonfatal_request),
+      .fatal_request_o     (fatal_request),
       .err_report_o        (err_report_o)
   );
 
@@ -549,7 +551,7 @@ module tls_cfg_bridge
         regs_d.sec_sig_target_abort = 1'b1;
       end
     end
-    if (system_error && regs_q.serr_en) begin
+    if ((nonfatal_request || fatal_request) && regs_q.serr_en) begin
       regs_d.sig_system_error = 1'b1;
     end
     if (err_msg_received) begin
