@@ -10,8 +10,9 @@ SLANG     ?= slang
 YOSYS     ?= yosys
 PYTHON    ?= python3
 UNIT_TBS  := tls_credit tls_order
-# Units whose own tests pass, so their share of the mutant table runs in CI
-MUTANT_UNITS ?= tls_credit tls_order
+# Every unit runs in the top-level regression, so every unit's share of the mutant table runs in CI
+MUTANT_UNITS ?= tls_ingress tls_credit tls_order tls_xbar tls_cfg tls_msg tls_pm
+CACHE      = $(abspath $(BUILD))/ccache
 
 .PHONY: all lint test elab model unit regress cocotb mutants clean
 
@@ -52,14 +53,15 @@ unit-%:
 	@echo "unit $*: TEST PASSED"
 
 regress:
-	$(PYTHON) scripts/regress.py --out $(BUILD)/regress --jobs $(JOBS)
+	$(PYTHON) scripts/regress.py --out $(BUILD)/regress --cache $(CACHE) --jobs $(JOBS)
 
 cocotb:
 	$(PYTHON) dv/cocotb/run.py --build-dir $(abspath $(BUILD))/cocotb
 
 # MUTANTS, deliberate test bugs applied to copies of the tree
 mutants:
-	$(PYTHON) scripts/mutants.py run --units $(MUTANT_UNITS) --out $(abspath $(BUILD))/mutants --jobs $(JOBS)
+	$(PYTHON) scripts/mutants.py run --units $(MUTANT_UNITS) --out $(abspath $(BUILD))/mutants \
+	  --cache $(CACHE) --jobs $(JOBS)
 
 # MODEL CHECKING, outside CI
 model:

@@ -9,6 +9,9 @@ import shutil
 import subprocess
 import sys
 
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+from regress import compile_env, verilator_command  # noqa: E402
+
 TABLE = "dv/mutants/mutants.tsv"
 WAIVERS = "dv/mutants/waivers.tsv"
 FIELDS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test"]
@@ -104,41 +107,51 @@ def write_table(rows):
         writer.writerows(rows)
 
 
+def locate(lines, row):
+    """Index of the drawn line: at its number, or where the same text moved to if it is unique there."""
+    index = int(row["line"]) - 1
+    if index < len(lines) and lines[index].strip() == row["old"]:
+        return index
+    matches = [i for i, line in enumerate(lines) if line.strip() == row["old"]]
+    return matches[0] if len(matches) == 1 else None
+
+
 def apply(row, root):
     path = os.path.join(root, row["file"])
+    if not os.path.exists(path):
+        return None
     with open(path) as handle:
         lines = handle.readlines()
-    index = int(row["line"]) - 1
-    if lines[index].strip() != row["old"]:
-        return False
+    index = locate(lines, row)
+    if index is None:
+        return None
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     with open(path, "w") as handle:
         handle.writelines(lines)
-    return True
+    return index + 1
 
 
-def build_and_run(row, root, timeout):
+def build_and_run(row, root, timeout, cache_dir):
     """Return killed, survived, no build or timeout for one applied mutant."""
     kind, _, rest = row["test"].partition(":")
     out = os.path.join(root, "build")
     if kind == "unit":
         top = f"tb_{rest}"
-        sources = ["-f", "rtl/tls.f", f"dv/unit/{rest}/{top}.sv"]
+        cmd = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+               "-Irtl", "-Irtl/lib", "-f", "rtl/tls.f", f"dv/unit/{rest}/{top}.sv",
+               "--top-module", top, "-Mdir", out, "-j", "2", "-O2"]
         plusargs = []
-        defines = []
     elif kind == "top":
         test, seed, build_name = rest.split(":")
-        dsp, mps = build_name.split("_")
         top = "tb_tls_switch"
-        sources = ["-f", "rtl/tls.f", "-f", "dv/tb/tb.f"]
+        # The regression's own build command, so the compiler cache holds every unchanged file
+        cmd = verilator_command(build_name, out, 2)
         plusargs = [f"+test={test}", f"+seed={seed}", f"+verilator+seed+{seed}"]
-        defines = [f"+define+TLS_NUM_DSP={dsp[1:]}", f"+define+TLS_MPS={mps[3:]}"]
     else:
         sys.exit(f"{row['id']}: cannot parse test '{row['test']}'")
-    cmd = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-           "-Irtl", "-Irtl/lib"] + defines + sources + ["--top-module", top, "-Mdir", out, "-j", "2"]
-    built = subprocess.run(cmd, cwd=root, stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL)
+    built = subprocess.run(cmd, cwd=root, stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL,
+                           env=compile_env(cache_dir))
     if built.returncode != 0:
         return "no build"
     try:
@@ -151,16 +164,17 @@ def build_and_run(row, root, timeout):
     return "survived" if passed else "killed"
 
 
-def run_one(row, out_dir, timeout):
+def run_one(row, out_dir, timeout, cache_dir):
     root = os.path.join(out_dir, row["id"])
     shutil.rmtree(root, ignore_errors=True)
     shutil.copytree(".", root, ignore=shutil.ignore_patterns("build", ".git"))
-    if not apply(row, root):
+    line = apply(row, root)
+    if line is None:
         verdict = "line gone"
     else:
-        verdict = build_and_run(row, root, timeout)
+        verdict = build_and_run(row, root, timeout, cache_dir)
     shutil.rmtree(root, ignore_errors=True)
-    return row, verdict
+    return row, line, verdict
 
 
 def read_waivers():
@@ -187,13 +201,13 @@ def run(args):
     not_killed = []
     waived = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, verdict in pool.map(lambda item: run_one(item, args.out, args.timeout), rows):
+        for row, line, verdict in pool.map(lambda item: run_one(item, args.out, args.timeout, args.cache), rows):
             if verdict == "survived" and row["id"] in waivers:
                 verdict = f"survived, waived: {waivers[row['id']]}"
                 waived.append(row["id"])
             elif verdict != "killed":
                 not_killed.append(row["id"])
-            print(f"{row['id']} {row['unit']:12} {row['file']}:{row['line']:5} {verdict}", flush=True)
+            print(f"{row['id']} {row['unit']:12} {row['file']}:{line or row['line']:<5} {verdict}", flush=True)
     killed = len(rows) - len(not_killed) - len(waived)
     print(f"{len(rows)} mutants, {killed} killed, waived: {' '.join(waived) or 'none'}, "
           f"not killed: {' '.join(not_killed) or 'none'}")
@@ -214,6 +228,7 @@ def main():
     run_cmd.add_argument("--out", default="build/mutants")
     run_cmd.add_argument("--timeout", type=int, default=600)
     run_cmd.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    run_cmd.add_argument("--cache", default="build/ccache", help="compiler cache folder")
     args = parser.parse_args()
     if args.command == "draw":
         draw(args)

@@ -3,6 +3,7 @@
 import argparse
 import concurrent.futures
 import os
+import shutil
 import subprocess
 import sys
 import time
@@ -46,19 +47,34 @@ def read_known(path):
     return known
 
 
-def build(name, out_dir, jobs):
+def verilator_command(name, mdir, jobs):
     dsp, mps = BUILDS[name]
-    mdir = os.path.join(out_dir, name)
-    cmd = [
+    return [
         "verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
         "--x-assign", "unique", "--x-initial", "unique", "-Irtl", "-Irtl/lib",
         f"+define+TLS_NUM_DSP={dsp}", f"+define+TLS_MPS={mps}",
         "-f", "rtl/tls.f", "-f", "dv/tb/tb.f", "--top-module", "tb_tls_switch",
-        "-Mdir", mdir, "-j", str(jobs), "-O2",
+        "-Mdir", mdir, "-j", str(jobs), "-O2", "--output-groups", "12",
     ]
+
+
+def compile_env(cache_dir):
+    """Compiler cache for the generated C++, so builds that differ in one module recompile little."""
+    env = dict(os.environ)
+    if shutil.which("ccache"):
+        env.setdefault("CCACHE_DIR", os.path.abspath(cache_dir))
+        env.setdefault("CCACHE_NOHASHDIR", "true")
+        env.setdefault("CCACHE_SLOPPINESS", "pch_defines,time_macros,include_file_mtime,include_file_ctime")
+        env["OBJCACHE"] = "ccache"
+    return env
+
+
+def build(name, out_dir, jobs, cache_dir):
+    mdir = os.path.join(out_dir, name)
+    cmd = verilator_command(name, mdir, jobs)
     log = os.path.join(out_dir, f"{name}.build.log")
     with open(log, "w") as handle:
-        result = subprocess.run(cmd, stdout=handle, stderr=subprocess.STDOUT)
+        result = subprocess.run(cmd, stdout=handle, stderr=subprocess.STDOUT, env=compile_env(cache_dir))
     if result.returncode != 0:
         sys.exit(f"build {name} failed, see {log}")
     return os.path.join(mdir, "Vtb_tls_switch")
@@ -88,22 +104,28 @@ def main():
     parser.add_argument("--out", default="build/regress")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--cache", default="build/ccache", help="compiler cache folder")
     args = parser.parse_args()
 
     runs = read_list(args.list)
     known = read_known(args.known)
     os.makedirs(args.out, exist_ok=True)
-    names = sorted({entry[3] for entry in runs})
-    per_build = max(1, args.jobs // len(names))
-    with concurrent.futures.ThreadPoolExecutor(max_workers=len(names)) as pool:
-        binaries = dict(zip(names, pool.map(lambda name: build(name, args.out, per_build), names)))
+    names = sorted({entry[3] for entry in runs}, key=lambda name: -BUILDS[name][0])
 
+    # Two builds at a time, each with half of the jobs, and a build's runs start as soon as it is
+    # done. One job would make Verilator put the whole model in one C++ file, which takes several
+    # minutes in one compiler process.
+    per_build = max(2, args.jobs // 2)
     failed = []
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {
-            pool.submit(run, binaries[b], t, sn, s, b, args.out, args.timeout): (t, sn, b)
-            for (t, sn, s, b) in runs
-        }
+    with concurrent.futures.ThreadPoolExecutor(max_workers=2) as builders, \
+            concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as runners:
+        builds = {builders.submit(build, name, args.out, per_build, args.cache): name for name in names}
+        futures = {}
+        for done in concurrent.futures.as_completed(builds):
+            binary = done.result()
+            for (t, sn, s, b) in runs:
+                if b == builds[done]:
+                    futures[runners.submit(run, binary, t, sn, s, b, args.out, args.timeout)] = (t, sn, b)
         for future in concurrent.futures.as_completed(futures):
             key = futures[future]
             passed, code, seconds, log = future.result()
