@@ -105,6 +105,47 @@ Revised plan
 14  The upstream bridge ID is defined two ways                   minor     one definition, the captured bus and device      enum, cfg
 ==  ==========================================================  ========  ===============================================  =========================
 
+Revised buffer
+--------------
+
+The buffer was rebuilt with fixed credits that cover a full 1 us round trip
+per type and a payload memory of 64-byte chunks, and that plan was reviewed
+again before its RTL was written.
+
+==  ==========================================================  ========  ===============================================  =========================
+#   Failing case                                                Severity  Fix                                              Covered by
+==  ==========================================================  ========  ===============================================  =========================
+1   Four-dword-header writes with a digest (144 and 208 bytes)   serious   bound per class: posted min((D+3H)/4, H x C),    tb_tls_credit (worst,
+    take 340 chunks of posted credits against a bound of 312              completion min((D+2H)/4, H x C), non-posted its  rounding and digest
+                                                                          data credits, C = MPS/64                         fills)
+2   The plan's RAM table holds half of the stated payload        serious   banks sized from the bound of each build, one    tb_tls_credit (fills to
+    memory, and the 128-byte build twice what it needs                    word per chunk in each bank                      every credit, leak check)
+3   A reader that learns a TLP's row with its header read        serious   the chunk table is in flops and is read on       tb_tls_credit (reads one
+    misses chunks allocated later and reads stale indices                 every payload read, after the word is written    word behind the writer)
+4   Discarded copies wait in their queues until they reach the   serious   partly: a one-word TLP with the RX error flag    tb_tls_credit (spare
+    head, so repeated errors behind a blocked non-posted head             is never linked, and receive stalls safely at    entries and chunks run
+    use up the spares and stall posted traffic to other ports             a first word when spares run out. Unlinking an   out); the stall itself
+                                                                          unstarted failed tail from its queues is not     is a known issue
+                                                                          built
+5   A garbled header that later carries the RX error flag is     serious   none needed: a TLP ending with the flag is taken tb_tls_credit (random
+    logged and returns its credits                                        back out of the received count and is never      errors on dropped
+                                                                          logged, answered or credited                     TLPs), rx_err
+6   A port reset in mid-stream leaves the egress's current TLP   serious   outside the buffer: the egress ends its stream   reset_link_down
+    and its queue held for good                                           and drains its queues on a port reset
+7   The last word leaves before its abort is seen, and a TLP     minor     none needed: the last word is read only after    tb_tls_credit (long and
+    longer than its Length overruns the chunk row                         the entry is finished, and words past the        short TLPs)
+                                                                          Length or the row are not written
+8   Chunks freed after the credits return let a fast partner     minor     credits return one cycle after the chunks, and   tb_tls_credit (fills
+    send into an empty free list, and bursts of frees overrun             the free list is a bitmap that takes any number  within credits never
+    a one-push free list                                                  of chunks per cycle                              stall)
+9   Entry and chunk index widths are not derived from the        minor     widths from the configuration struct, with an    lint and elaboration of
+    sizes                                                                 assertion that they fit the package limits       all five builds
+10  112 completion header credits cover only 61% of 1 us of      minor     not changed: the specification states the limit  none
+    64-byte completions
+11  A port reset with every header entry in use has no entry     minor     one header entry per downstream port kept for    tb_tls_credit (port
+    for its marker                                                        the marker                                       resets with full buffers)
+==  ==========================================================  ========  ===============================================  =========================
+
 The queue pipeline model (``make model``) shows one race of its own: a link
 into a list whose only entry is popped in the same cycle must load the head
 directly. With that bypass removed the model fails its invariants. The unit

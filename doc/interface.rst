@@ -110,28 +110,51 @@ and never checked.
 Flow control
 ~~~~~~~~~~~~
 
-The switch advertises fixed credits per type. After each reset of a port,
-once ``fc_init_ready`` is high, the first three credit values it sends are
-the P, NP and Cpl InitFC values, in that order. Every later value is an
-UpdateFC carrying the current credits allocated of one type, sent when that
-value changes. Values may be coalesced, so only the last value of a type
-counts. The switch returns the credits of a TLP when the TLP has left every
-egress it was sent to or has been dropped.
+The switch advertises fixed credits per type, the same in every build. After
+each reset of a port, once ``fc_init_ready`` is high, the first three credit
+values it sends are the P, NP and Cpl InitFC values, in that order. Every later
+value is an UpdateFC carrying the current credits allocated of one type, sent
+when that value changes. Values may be coalesced, so only the last value of a
+type counts. The switch returns the credits of a TLP when the TLP has left
+every egress it was sent to or has been dropped.
 
-============  ==========================  ==========================
-Credits       Upstream port               Downstream port
-============  ==========================  ==========================
-P header      (S_up - 8) / 2              (S_dn - 8) / 2
-P data        P header x MPS / 16         P header x MPS / 16
-NP header     16                          8
-NP data       4                           4
-Cpl header    (S_up - 8) / 2              (S_dn - 8) / 2
-Cpl data      Cpl header x MPS / 16       Cpl header x MPS / 16
-============  ==========================  ==========================
+============  ==============  ===============
+Credits       Upstream port   Downstream port
+============  ==============  ===============
+P header      112             56
+P data        1024            512
+NP header     16              8
+NP data       4               4
+Cpl header    112             56
+Cpl data      1024            512
+============  ==============  ===============
 
-S_up is 16384 / MPS and S_dn is 8192 / MPS, where MPS is ``TLS_MPS``. In the
-default build this gives 28/448, 16/4 and 28/448 upstream and 12/192, 8/4 and
-12/192 downstream.
+Posted and completion credits each cover a 1 us credit round trip at the
+port's full rate on their own, and the header credits cover 1 us of 128-byte
+TLPs. Completions of 64 bytes are limited by the header credits to about 61%
+of the rate at that round trip.
+
+The switch keeps word 0 of a TLP (its first 256 bits) in a header entry and
+the rest in chunks of 64 bytes, so a TLP of ``w`` 256-bit words takes
+``floor(w/2)`` chunks. A port takes the first beat of a TLP only when a header
+entry and that many chunks, counted from the header's Length and TD, are free.
+The buffer of each port is sized so that every mix of TLPs within the
+advertised credits fits, together with four TLPs discarded for ``rx_err``
+that are still held. ``rx_ready`` is therefore never low at the first beat of
+a TLP that fits the credits while at most four discarded TLPs are held.
+
+=====================  =========  =========  =========
+Buffer per port        MPS 128    MPS 256    MPS 512
+=====================  =========  =========  =========
+upstream entries       244        244        244
+upstream chunks        460        672        688
+downstream entries     125        125        125
+downstream chunks      236        346        362
+=====================  =========  =========  =========
+
+A discarded TLP holds its entry and chunks until every egress that had
+queued it has let it go. A one-beat TLP that ends with ``rx_err`` is never
+queued and holds nothing.
 
 A TLP that needs more credits than the switch has allocated minus those it
 has received is a receiver overflow. It is dropped and logged as a fatal error
@@ -503,10 +526,12 @@ A port reset has these effects:
 * The partner's credits are forgotten, and the port waits for new InitFC
   values.
 * The port's INTx wires are released, and a PME_TO_Ack it owes counts as
-  returned, both in order behind its earlier posted requests to port 0.
-* ``fc_init_ready`` stays low until the reset has ended and every TLP the port
-  received before it has left the switch. The port's credits then start from
-  their advertised values.
+  returned, both in order behind its earlier posted requests to port 0. A
+  reset that begins before these effects of the previous reset of the same
+  port have been applied adds none of its own.
+* ``fc_init_ready`` stays low until the reset has ended, every TLP the port
+  received before it has left the switch, and the effects above have been
+  applied. The port's credits then start from their advertised values.
 
 The first beat a port takes after any reset is the first one offered while
 ``rx_ready`` is high. The DLL may hold a beat on ``rx_valid`` across the end

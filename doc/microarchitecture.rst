@@ -16,7 +16,7 @@ Unit                Instances   Job
 ==================  ==========  ====================================================
 tls_xbar_upsize     per dn port pairs 128-bit receive beats into 256-bit words
 tls_ingress         per port    word-0 decode, checks, routing, descriptor
-tls_credit          per port    header store, payload banks, free lists, credits
+tls_credit          per port    header store, payload chunks, free lists, credits
 tls_order           per egress  linked-list queues per source and class, eligibility
 tls_xbar            one         arbitration, read scheduling, crossbar, output FIFOs
 tls_xbar_downsize   per dn port splits 256-bit words into 128-bit transmit beats
@@ -72,8 +72,8 @@ Main path
    a configuration read of the switch, writes the read data into dword 3 of
    word 0 before passing it on.
 3. ``tls_credit`` writes word 0 into the header store entry it allocates and
-   the other words into a payload slot. One cycle after the word is taken it
-   presents ``link_o`` to every egress.
+   the other words into 64-byte payload chunks. One cycle after the word is
+   taken it presents ``link_o`` to every egress.
 4. ``tls_order(e)`` appends the entry to the list of ``(source, class)``.
    Its head registers show the head entry, its ``tls_qinfo_t`` and whether
    the ordering rules let it go.
@@ -81,8 +81,8 @@ Main path
    the partner's credits, and streams the words through the source's read
    port into the egress FIFO.
 6. After the last word is read (or the TLP is dropped) the egress sends a
-   release to the source, which frees the entry and slot once every egress in
-   the mask has released it and returns the credits.
+   release to the source, which frees the entry and its chunks once every
+   egress in the mask has released it and returns the credits.
 
 Ingress to buffer
 -----------------
@@ -116,13 +116,77 @@ advertised credits is a receiver overflow: it is not stored, it is reported
 through ``err_o`` of ``tls_credit`` at its last word, and its credits are not
 counted.
 
+Buffer writes and chunks
+------------------------
+
+The source buffer is split into ``tls_credit`` (word accept, links, reset
+marker, credits), ``tls_credit_store`` (header store, payload banks, chunk
+table, free list of chunks) and ``tls_credit_track`` (per-entry state and
+frees). Word 0 of a stored TLP goes into a header entry. The payload memory is
+two one-port banks of ``CFG.up_chunks`` or ``CFG.dn_chunks`` words each, and
+chunk ``c`` is word ``c`` of both banks. Word ``k > 0`` of a TLP is payload
+word ``k-1``, in bank ``(k-1) mod 2`` of the chunk in column ``(k-1)/2`` of the
+entry's chunk table row. A row has ``MPS/64`` columns.
+
+* Word 0 is taken only when a header entry is free and the chunk room (chunks
+  neither in use nor reserved) covers ``min(nwords/2, MPS/64)``. That many
+  chunks are reserved at word 0, whatever the TLP's outcome.
+* The first word of each column takes a chunk from the free list and writes
+  its index into the row, in the cycle the word is taken. The reserve
+  guarantees that one is there, and an assertion checks it.
+* When the TLP ends, by its last word or by a port reset, the reserved chunks
+  it did not use go back to the room.
+* The chunk table is held in flops and is read on every payload read with the
+  request's entry and word index, so a read never waits for a pointer. A word
+  is read only after it counts as written, and its column was written earlier.
+
+Entries are freed in round-robin order, one per cycle, from the set of entries
+that every egress in the mask has released and whose last word has been
+taken. A port receives at most one TLP per cycle, so this set drains. In the
+cycle after an entry is picked it returns to the entry free list, and its row
+is read. One cycle later its chunks return to the chunk free list and the
+room, and the credits it holds reach the credit counters in the same cycle.
+An entry is therefore free again three cycles after its last release at the
+earliest.
+
+Chunk budget, in chunks of 64 bytes, with ``H`` header and ``D`` data credits
+of a class and ``C = MPS/64`` (``MPS`` is ``TLS_MPS``):
+
+==============  ===========================  =========================================
+Share           Chunks                       Reason
+==============  ===========================  =========================================
+posted          min((D + 3H) / 4, H x C)     a four-dword header and a digest leave
+                                             three data dwords in word 0, so ``k``
+                                             credits take at most ceil(k/4) chunks
+completion      min((D + 2H) / 4, H x C)     three-dword headers, so at most
+                                             ceil((k-1)/4) chunks
+non-posted      NP data credits              at most one chunk per data credit
+spares          4 x C                        four discarded copies still being read
+==============  ===========================  =========================================
+
+Header entries are the three header credits plus four spares, and a
+downstream port has one more, its marker entry, which never enters the entry
+free list.
+
+Reset marker
+------------
+
+When ``port_rst_i`` of a downstream port rises, the buffer owes a marker. It
+links the marker when the marker entry is free and no TLP is linked or ended
+in that cycle: entry ``ENTRIES-1``, egress mask port 0, ``tls_qinfo_t`` zero
+except ``action = ACT_CONSUME``, ``cls = CLS_P``, ``nwords = 1``,
+``last_dwc = 4`` and ``marker = 1``. It returns no credits. A reset that rises
+while the previous marker is linked and not yet released by egress 0 owes no
+new marker, because that marker still stands behind everything the port
+linked. ``fc_init_ready_o`` stays low while a marker is owed or held.
+
 Buffer reads
 ------------
 
 Each source buffer has one read port, driven by the crossbar's read scheduler
 for that source. ``rd_req_i.widx == 0`` reads the header store, and word
-``k > 0`` reads payload word ``k-1`` of the entry's slot, which sits in bank
-``(k-1) mod 2``. Data returns one cycle after ``rd_valid_i``.
+``k > 0`` reads payload word ``k-1`` of the entry, which sits in bank
+``(k-1) mod 2`` of its chunk. Data returns one cycle after ``rd_valid_i``.
 
 The scheduler issues a read only when:
 
@@ -145,10 +209,35 @@ in the RAM.
 
 ``aborted_o[h]`` is set when entry ``h`` ended with ``fail`` and stays set
 until the entry is freed. It is set in the same cycle the entry stops being
-the one written. Payload words beyond the header's length are not written.
+the one written. Payload words beyond the header's length, or beyond
+``MPS/64`` chunks, are not written. A one-word ``ACT_FORWARD`` TLP that
+arrives with ``rx_err`` is never linked and is freed at once.
 An entry is freed, and its credits returned, only after its last word has
 arrived and every egress in its mask has released it. A port reset ends the
 entry being written as failed with ``rx_err``.
+
+Memories
+--------
+
+Per port, with the chunk counts of the budget above. The RAM and register-file
+wrappers in ``rtl/lib`` take plain depth and width parameters.
+
+==================  ===========================  ===========  ===========  ===========
+Memory              Organization                 MPS 128      MPS 256      MPS 512
+==================  ===========================  ===========  ===========  ===========
+upstream payload    2 banks x chunks x 256 bits  460 words    672 words    688 words
+downstream payload  2 banks x chunks x 256 bits  236 words    346 words    362 words
+upstream header     entries x 256 bits, 1R1W     244          244          244
+downstream header   entries x 256 bits, 1R1W     125          125          125
+chunk table         entries x MPS/64 indices,    2 x 9 bits   4 x 10 bits  8 x 10 bits
+(upstream)          flops
+chunk table         entries x MPS/64 indices,    2 x 8 bits   4 x 9 bits   8 x 9 bits
+(downstream)        flops
+==================  ===========================  ===========  ===========  ===========
+
+The payload memory is 29,440, 43,008 and 44,032 bytes upstream and 15,104,
+22,144 and 23,168 bytes at each downstream port, for Max_Payload_Size 128, 256
+and 512.
 
 Links and queues
 ----------------

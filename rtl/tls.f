@@ -10,9 +10,11 @@ rtl/tls_ingress_match.sv
 rtl/tls_ingress_route.sv
 rtl/tls_ingress.sv
 rtl/tls_credit_alloc.sv
+rtl/tls_credit_pick.sv
 rtl/tls_credit_rx.sv
 rtl/tls_credit_track.sv
 rtl/tls_credit_partner.sv
+rtl/tls_credit_store.sv
 rtl/tls_credit.sv
 rtl/tls_order_ido.sv
 rtl/tls_order_list.sv

@@ -49,13 +49,13 @@ module tls_credit
 
   localparam int unsigned ENTRIES = tls_hdr_entries(CFG, PORT);
   localparam int unsigned EIDX_W = $clog2(ENTRIES);
-  localparam int unsigned SLOTS = tls_slots(CFG, PORT);
-  localparam int unsigned SIDX_W = $clog2(SLOTS);
-  localparam int unsigned SLOT_WORDS = tls_slot_words(CFG);
-  localparam int unsigned ROWSEL_W = $clog2(SLOT_WORDS / 2);
-  localparam int unsigned BANK_DEPTH = SLOTS * SLOT_WORDS / 2;
-  localparam int unsigned ROW_W = SIDX_W + ROWSEL_W;
-  localparam bit HOLD_EN = (PORT != 0);  // downstream writers yield to reads
+  localparam int unsigned TLP_ENTRIES = ENTRIES - tls_marker_entries(PORT);
+  localparam int unsigned CHUNKS = tls_chunks(CFG, PORT);
+  localparam int unsigned COLUMNS = tls_chunk_columns(CFG);
+  localparam int unsigned ROOM_W = $clog2(CHUNKS + 1);
+  localparam int unsigned NEED_W = $clog2(COLUMNS + 1);
+  localparam bit MARKER_EN = (PORT != 0);
+  localparam logic [EIDX_W-1:0] MARKER_ENTRY = EIDX_W'(ENTRIES - 1);
 
   // PORT STATE
   logic open_q;
@@ -63,17 +63,17 @@ module tls_credit
   logic track_allocated;
   logic track_busy;
   logic rx_busy;
-  logic hold_valid_q;
+  logic store_busy;
+  logic store_hold;
+  logic marker_owed_q;
 
   // ALLOCATORS
   logic entry_avail;
   logic [EIDX_W-1:0] entry_next;
   logic [ENTRIES-1:0] entry_free;
-  logic slot_avail;
-  logic [SIDX_W-1:0] slot_next;
-  logic [SLOTS-1:0] slot_free;
   logic entry_take;
-  logic slot_take;
+  logic [ROOM_W-1:0] chunk_room;
+  logic chunk_ready;
 
   // WORD ACCEPT
   logic unused_desc_err;  // logged by the ingress, not here
@@ -83,24 +83,10 @@ module tls_credit
   logic sop_drop;
   logic sop_ovf;
   logic sop_store;
-  logic sop_has_slot;
   logic sop_room;
+  logic [NEED_W-1:0] sop_need;
+  logic chunk_wait;
   logic chk_ok;
-
-  assign unused_desc_err = ^in_desc_i.err;
-  assign sop_room = entry_avail && (slot_avail || (in_desc_i.info.nwords <= tls_widx_t'(1)));
-  assign in_ready_o = open_q && !port_rst_i && !hold_valid_q && (!in_word_i.sop || sop_room);
-
-  assign word_fire = in_valid_i && in_ready_o;
-  assign sop_fire = word_fire && in_word_i.sop;
-  assign eop_fire = word_fire && in_word_i.eop;
-  assign sop_drop = (in_desc_i.info.action == ACT_DROP);
-  assign sop_ovf = !chk_ok;
-  assign sop_store = !sop_drop && !sop_ovf;
-  assign sop_has_slot = (in_desc_i.info.nwords > tls_widx_t'(1));
-
-  assign entry_take = sop_fire && sop_store;
-  assign slot_take = sop_fire && sop_store && sop_has_slot;
 
   // CURRENT TLP
   logic in_tlp_q;
@@ -109,8 +95,6 @@ module tls_credit
   logic cur_ovf_q;
   logic cur_drop_q;
   logic [EIDX_W-1:0] cur_entry_q;
-  logic [SIDX_W-1:0] cur_slot_q;
-  logic cur_has_slot_q;
   tls_mask_t cur_mask_q;
   tls_qinfo_t cur_info_q;
   tls_class_e cur_cls_q;
@@ -129,6 +113,30 @@ module tls_credit
   logic [RX_DCRED_W-1:0] tlp_dcred;
   logic [127:0] tlp_hdr_log;
   tls_widx_t word_idx;
+  logic pay_in_row;
+  logic pay_valid;
+
+  // A TLP is taken only with a header entry and every chunk its header asks for, whatever
+  // its outcome, so the check never waits on the credit count.
+  assign unused_desc_err = ^in_desc_i.err;
+  assign sop_need = (32'(in_desc_i.info.nwords >> 1) > COLUMNS) ? NEED_W'(COLUMNS) :
+      NEED_W'(in_desc_i.info.nwords >> 1);
+  assign sop_room = entry_avail && (chunk_room >= ROOM_W'(sop_need));
+
+  // Words past the header's length are dropped, so an overlong TLP never reaches a clean end.
+  assign pay_in_row = (word_idx < cur_info_q.nwords) && (32'(word_idx) <= 2 * COLUMNS);
+  assign chunk_wait = !in_word_i.sop && cur_store_q && pay_in_row && word_idx[0] && !chunk_ready;
+  assign in_ready_o = open_q && !port_rst_i && !store_hold && !chunk_wait &&
+      (!in_word_i.sop || sop_room);
+
+  assign word_fire = in_valid_i && in_ready_o;
+  assign sop_fire = word_fire && in_word_i.sop;
+  assign eop_fire = word_fire && in_word_i.eop;
+  assign sop_drop = (in_desc_i.info.action == ACT_DROP);
+  assign sop_ovf = !chk_ok;
+  assign sop_store = !sop_drop && !sop_ovf;
+  assign entry_take = sop_fire && sop_store;
+  assign pay_valid = word_fire && !in_word_i.sop && cur_store_q && pay_in_row;
 
   always_comb begin
     if (in_word_i.sop) begin
@@ -167,7 +175,7 @@ module tls_credit
       widx_q   <= '0;
     end else if (word_fire) begin
       in_tlp_q <= !in_word_i.eop;
-      // Saturate so that an overlong TLP never wraps back onto its own slot.
+      // Saturate so that an overlong TLP never wraps back into its own row.
       if (word_idx != '1) begin
         widx_q <= word_idx + 1'b1;
       end
@@ -176,34 +184,30 @@ module tls_credit
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cur_store_q    <= 1'b0;
-      cur_counted_q  <= 1'b0;
-      cur_ovf_q      <= 1'b0;
-      cur_drop_q     <= 1'b0;
-      cur_entry_q    <= '0;
-      cur_slot_q     <= '0;
-      cur_has_slot_q <= 1'b0;
-      cur_mask_q     <= '0;
-      cur_info_q     <= '0;
-      cur_cls_q      <= CLS_P;
-      cur_dcred_q    <= '0;
+      cur_store_q   <= 1'b0;
+      cur_counted_q <= 1'b0;
+      cur_ovf_q     <= 1'b0;
+      cur_drop_q    <= 1'b0;
+      cur_entry_q   <= '0;
+      cur_mask_q    <= '0;
+      cur_info_q    <= '0;
+      cur_cls_q     <= CLS_P;
+      cur_dcred_q   <= '0;
     end else if (port_rst_i) begin
       cur_store_q   <= 1'b0;
       cur_counted_q <= 1'b0;
       cur_ovf_q     <= 1'b0;
       cur_drop_q    <= 1'b0;
     end else if (sop_fire) begin
-      cur_store_q    <= sop_store;
-      cur_counted_q  <= !sop_ovf;
-      cur_ovf_q      <= sop_ovf;
-      cur_drop_q     <= sop_drop;
-      cur_entry_q    <= entry_next;
-      cur_slot_q     <= slot_next;
-      cur_has_slot_q <= sop_has_slot;
-      cur_mask_q     <= in_desc_i.egress_mask;
-      cur_info_q     <= in_desc_i.info;
-      cur_cls_q      <= in_desc_i.rx_cls;
-      cur_dcred_q    <= in_desc_i.rx_dcred;
+      cur_store_q   <= sop_store;
+      cur_counted_q <= !sop_ovf;
+      cur_ovf_q     <= sop_ovf;
+      cur_drop_q    <= sop_drop;
+      cur_entry_q   <= entry_next;
+      cur_mask_q    <= in_desc_i.egress_mask;
+      cur_info_q    <= in_desc_i.info;
+      cur_cls_q     <= in_desc_i.rx_cls;
+      cur_dcred_q   <= in_desc_i.rx_dcred;
     end
   end
 
@@ -213,189 +217,114 @@ module tls_credit
     end
   end
 
-  // PAYLOAD WRITE
-  // Word k of a TLP is payload word k-1, which sits in bank (k-1) mod 2.
-  logic pay_valid;
-  logic pay_bank;
-  tls_widx_t pay_index;
-  logic [ROW_W-1:0] pay_row;
-  logic pay_conflict;
-  logic direct_write;
-  logic hold_load;
+  // STORE
+  logic abort_store;
+  logic wr_active;
+  logic [EIDX_W-1:0] wr_entry;
+  logic free_valid;
+  logic [EIDX_W-1:0] free_entry;
 
-  assign pay_index = word_idx - 1'b1;
-  assign pay_bank = pay_index[0];
-  assign pay_row = {cur_slot_q, ROWSEL_W'(pay_index >> 1)};
-  // Words past the header's length are dropped, so an overlong TLP never reaches a clean end.
-  assign pay_valid = word_fire && !in_word_i.sop && cur_store_q && cur_has_slot_q &&
-      (word_idx < cur_info_q.nwords) && (32'(word_idx) <= SLOT_WORDS);
+  assign abort_store = port_rst_i && in_tlp_q && cur_store_q;
 
-  // READ REQUEST
-  logic rd_header;
-  logic rd_payload;
-  tls_widx_t rd_index;
-  logic rd_bank;
-  logic [SIDX_W-1:0] rd_slot;
-  logic [ROW_W-1:0] rd_row;
-
-  assign rd_header = rd_valid_i && (rd_req_i.widx == '0);
-  assign rd_payload = rd_valid_i && (rd_req_i.widx != '0);
-  assign rd_index = rd_req_i.widx - 1'b1;
-  assign rd_bank = rd_index[0];
-  assign rd_row = {rd_slot, ROWSEL_W'(rd_index >> 1)};
-
-  assign pay_conflict = HOLD_EN && rd_payload && (rd_bank == pay_bank);
-  assign direct_write = pay_valid && !pay_conflict;
-  assign hold_load = pay_valid && pay_conflict;
-
-  // HOLDING REGISTER
-  logic hold_bank_q;
-  logic [ROW_W-1:0] hold_row_q;
-  tls_widx_t hold_widx_q;
-  logic hold_last_q;
-  tls_word_t hold_data_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      hold_valid_q <= 1'b0;
-      hold_bank_q  <= 1'b0;
-      hold_row_q   <= '0;
-      hold_widx_q  <= '0;
-      hold_last_q  <= 1'b0;
-    end else begin
-      hold_valid_q <= hold_load;
-      if (hold_load) begin
-        hold_bank_q <= pay_bank;
-        hold_row_q  <= pay_row;
-        hold_widx_q <= word_idx;
-        hold_last_q <= in_word_i.eop;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (hold_load) begin
-      hold_data_q <= in_word_i.data;
-    end
-  end
-
-  // The held word is written first in its cycle, so the bank it takes is known from flops.
-  always_comb begin
-    for (int unsigned b = 0; b < 2; b++) begin
-      if (HOLD_EN) begin
-        bank_busy_o[b] = hold_valid_q && (hold_bank_q == 1'(b));
-      end else begin
-        bank_busy_o[b] = pay_valid && (pay_bank == 1'(b));
-      end
-    end
-  end
-
-  // HEADER STORE
-  tls_word_t hdr_rdata;
-
-  tls_regfile_1r1w #(
-      .WIDTH(WORD_W),
-      .DEPTH(ENTRIES)
-  ) u_hdr_store (
-      .clk_i  (clk_i),
-      .we_i   (entry_take),
-      .waddr_i(entry_next),
-      .wdata_i(in_word_i.data),
-      .re_i   (rd_header),
-      .raddr_i(rd_req_i.entry[EIDX_W-1:0]),
-      .rdata_o(hdr_rdata)
+  tls_credit_store #(
+      .CFG (CFG),
+      .PORT(PORT)
+  ) u_store (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .port_rst_i   (port_rst_i),
+      .start_i      (entry_take),
+      .start_entry_i(entry_next),
+      .start_need_i (sop_need),
+      .last_i       (eop_fire && tlp_store),
+      .abort_i      (abort_store),
+      .pay_valid_i  (pay_valid),
+      .pay_widx_i   (word_idx),
+      .data_i       (in_word_i.data),
+      .room_o       (chunk_room),
+      .chunk_ready_o(chunk_ready),
+      .hold_o       (store_hold),
+      .rd_valid_i   (rd_valid_i),
+      .rd_req_i     (rd_req_i),
+      .rd_data_o    (rd_data_o),
+      .bank_busy_o  (bank_busy_o),
+      .wr_active_o  (wr_active),
+      .wr_entry_o   (wr_entry),
+      .wr_words_o   (wr_words_o),
+      .free_valid_i (free_valid),
+      .free_entry_i (free_entry),
+      .busy_o       (store_busy)
   );
 
-  // PAYLOAD BANKS
-  logic [1:0] bank_write;
-  logic [1:0] bank_read;
-  tls_word_t [1:0] bank_rdata;
+  assign wr_active_o = wr_active;
+  assign wr_entry_o  = tls_entry_t'(wr_entry);
 
-  for (genvar b = 0; b < 2; b++) begin : g_bank
-    logic [ROW_W-1:0] addr;
-    tls_word_t wdata;
+  // RESET MARKER
+  // A reset that begins links a marker behind everything the port linked before. While the
+  // previous marker still waits for port 0 it already stands behind all of that, so no second
+  // one is linked. A marker owed while the entry is still being freed waits for the free.
+  logic port_rst_q;
+  logic reset_begin;
+  logic marker_waiting_q;  // linked and not yet released by port 0
+  logic marker_busy_q;  // entry not yet freed
+  logic marker_released;
+  logic marker_link;
+  logic input_fin;
 
-    assign bank_write[b] = (hold_valid_q && (hold_bank_q == 1'(b))) ||
-        (direct_write && (pay_bank == 1'(b)));
-    assign bank_read[b] = rd_payload && (rd_bank == 1'(b));
-    assign wdata = hold_valid_q ? hold_data_q : in_word_i.data;
-
-    always_comb begin
-      if (!bank_write[b]) begin
-        addr = rd_row;
-      end else if (hold_valid_q) begin
-        addr = hold_row_q;
-      end else begin
-        addr = pay_row;
-      end
-    end
-
-    tls_ram_1p #(
-        .WIDTH(WORD_W),
-        .DEPTH(BANK_DEPTH)
-    ) u_bank (
-        .clk_i  (clk_i),
-        .ce_i   (bank_write[b] || bank_read[b]),
-        .we_i   (bank_write[b]),
-        .addr_i (addr),
-        .wdata_i(wdata),
-        .rdata_o(bank_rdata[b])
-    );
-  end
-
-  // READ DATA
-  logic rd_from_header_q;
-  logic rd_bank_q;
+  assign reset_begin = MARKER_EN && port_rst_i && !port_rst_q;
+  assign marker_released = rel_valid_i[0] && (rel_entry_i[0][EIDX_W-1:0] == MARKER_ENTRY);
+  assign input_fin = (port_rst_i && in_tlp_q && cur_store_q) || (eop_fire && tlp_store);
+  assign marker_link = marker_owed_q && !marker_busy_q && !input_fin && !entry_take;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rd_from_header_q <= 1'b0;
-      rd_bank_q        <= 1'b0;
-    end else if (rd_valid_i) begin
-      rd_from_header_q <= rd_header;
-      rd_bank_q        <= rd_bank;
-    end
-  end
-
-  assign rd_data_o = rd_from_header_q ? hdr_rdata : bank_rdata[rd_bank_q];
-
-  // WRITE PROGRESS
-  logic last_landed;
-  logic wr_active_q;
-  logic [EIDX_W-1:0] wr_entry_q;
-  tls_widx_t wr_words_q;
-
-  assign last_landed = (direct_write && in_word_i.eop) || (hold_valid_q && hold_last_q) ||
-      (eop_fire && tlp_store && !pay_valid);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wr_active_q <= 1'b0;
-      wr_entry_q  <= '0;
-      wr_words_q  <= '0;
-    end else if (port_rst_i) begin
-      wr_active_q <= 1'b0;
-    end else if (entry_take) begin
-      wr_active_q <= !in_word_i.eop;
-      wr_entry_q  <= entry_next;
-      wr_words_q  <= tls_widx_t'(1);
+      port_rst_q       <= 1'b1;
+      marker_owed_q    <= 1'b0;
+      marker_waiting_q <= 1'b0;
+      marker_busy_q    <= 1'b0;
     end else begin
-      if (direct_write) begin
-        wr_words_q <= word_idx + 1'b1;
-      end else if (hold_valid_q) begin
-        wr_words_q <= hold_widx_q + 1'b1;
+      port_rst_q <= port_rst_i;
+      if (reset_begin && !(marker_waiting_q && !marker_released)) begin
+        marker_owed_q <= 1'b1;
+      end else if (marker_link) begin
+        marker_owed_q <= 1'b0;
       end
-      if (last_landed) begin
-        wr_active_q <= 1'b0;
+      if (marker_link) begin
+        marker_waiting_q <= 1'b1;
+      end else if (marker_released) begin
+        marker_waiting_q <= 1'b0;
+      end
+      if (marker_link) begin
+        marker_busy_q <= 1'b1;
+      end else if (entry_free[MARKER_ENTRY]) begin
+        marker_busy_q <= 1'b0;
       end
     end
   end
 
-  assign wr_active_o = wr_active_q;
-  assign wr_entry_o  = tls_entry_t'(wr_entry_q);
-  assign wr_words_o  = wr_words_q;
+  tls_qinfo_t marker_info;
+  tls_mask_t marker_mask;
+
+  always_comb begin
+    marker_info = '0;
+    marker_info.action = ACT_CONSUME;
+    marker_info.cls = CLS_P;
+    marker_info.nwords = tls_widx_t'(1);
+    marker_info.last_dwc = UP_DWC_W'(4);
+    marker_info.marker = 1'b1;
+    marker_mask = '0;
+    marker_mask[0] = 1'b1;
+  end
 
   // ENTRY TRACKING
+  // A port reset ends the TLP being written as aborted. A completion or message that never got
+  // its link is freed with no release, and so is a one-word TLP that arrives with the RX error
+  // flag, which is never linked.
+  logic alloc_valid;
+  logic [EIDX_W-1:0] alloc_entry;
+  logic [NUM_PORTS-1:0] alloc_mask;
+  tls_class_e alloc_cls;
+  logic [TLP_DCRED_W-1:0] alloc_dcred;
   logic fin_valid;
   logic [EIDX_W-1:0] fin_entry;
   logic fin_aborted;
@@ -405,11 +334,29 @@ module tls_credit
   logic [ENTRIES-1:0] track_aborted;
   logic [NUM_CLASSES-1:0][HCRED_W-1:0] ret_hdr;
   logic [NUM_CLASSES-1:0][DCRED_W-1:0] ret_data;
+  logic sop_unlinked;
 
-  // A port reset ends the TLP being written as aborted. A completion or message that never got
-  // its link is freed with no release.
+  assign sop_unlinked = in_word_i.sop && in_word_i.eop && in_word_i.rx_err;
+
   always_comb begin
-    if (port_rst_i) begin
+    alloc_valid = entry_take || marker_link;
+    alloc_entry = entry_next;
+    alloc_mask  = in_desc_i.egress_mask[NUM_PORTS-1:0];
+    alloc_cls   = in_desc_i.rx_cls;
+    alloc_dcred = TLP_DCRED_W'(in_desc_i.rx_dcred);
+    if (marker_link) begin
+      alloc_entry = MARKER_ENTRY;
+      alloc_mask  = marker_mask[NUM_PORTS-1:0];
+      alloc_cls   = CLS_P;
+      alloc_dcred = '0;
+    end
+    if (marker_link) begin
+      fin_valid   = 1'b1;
+      fin_entry   = MARKER_ENTRY;
+      fin_aborted = 1'b0;
+      fin_noret   = 1'b1;
+      fin_unlink  = 1'b0;
+    end else if (port_rst_i) begin
       fin_valid   = in_tlp_q && cur_store_q;
       fin_entry   = cur_entry_q;
       fin_aborted = 1'b1;
@@ -420,7 +367,7 @@ module tls_credit
       fin_entry   = tlp_entry;
       fin_aborted = in_word_i.fail;
       fin_noret   = in_word_i.rx_err;
-      fin_unlink  = in_word_i.rx_err && (tlp_info.action != ACT_FORWARD);
+      fin_unlink  = in_word_i.rx_err && ((tlp_info.action != ACT_FORWARD) || in_word_i.sop);
     end
   end
 
@@ -432,32 +379,29 @@ module tls_credit
       .CFG (CFG),
       .PORT(PORT)
   ) u_track (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .port_rst_i      (port_rst_i),
-      .alloc_valid_i   (entry_take),
-      .alloc_entry_i   (entry_next),
-      .alloc_slot_i    (slot_next),
-      .alloc_has_slot_i(sop_has_slot),
-      .alloc_mask_i    (in_desc_i.egress_mask[NUM_PORTS-1:0]),
-      .alloc_cls_i     (in_desc_i.rx_cls),
-      .alloc_dcred_i   (TLP_DCRED_W'(in_desc_i.rx_dcred)),
-      .fin_valid_i     (fin_valid),
-      .fin_entry_i     (fin_entry),
-      .fin_aborted_i   (fin_aborted),
-      .fin_noret_i     (fin_noret),
-      .fin_unlink_i    (fin_unlink),
-      .rel_valid_i     (rel_valid_i),
-      .rel_entry_i     (rel_index),
-      .lookup_entry_i  (rd_req_i.entry[EIDX_W-1:0]),
-      .lookup_slot_o   (rd_slot),
-      .entry_free_o    (entry_free),
-      .slot_free_o     (slot_free),
-      .ret_hdr_o       (ret_hdr),
-      .ret_data_o      (ret_data),
-      .aborted_o       (track_aborted),
-      .allocated_o     (track_allocated),
-      .busy_o          (track_busy)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .port_rst_i   (port_rst_i),
+      .alloc_valid_i(alloc_valid),
+      .alloc_entry_i(alloc_entry),
+      .alloc_mask_i (alloc_mask),
+      .alloc_cls_i  (alloc_cls),
+      .alloc_dcred_i(alloc_dcred),
+      .fin_valid_i  (fin_valid),
+      .fin_entry_i  (fin_entry),
+      .fin_aborted_i(fin_aborted),
+      .fin_noret_i  (fin_noret),
+      .fin_unlink_i (fin_unlink),
+      .rel_valid_i  (rel_valid_i),
+      .rel_entry_i  (rel_index),
+      .free_valid_o (free_valid),
+      .free_entry_o (free_entry),
+      .entry_free_o (entry_free),
+      .ret_hdr_o    (ret_hdr),
+      .ret_data_o   (ret_data),
+      .aborted_o    (track_aborted),
+      .allocated_o  (track_allocated),
+      .busy_o       (track_busy)
   );
 
   // The flag stays hidden while the entry is still the one written, which matters when its
@@ -467,49 +411,47 @@ module tls_credit
 
   always_comb begin
     writing_map = '0;
-    if (wr_active_q) begin
-      writing_map[wr_entry_q] = 1'b1;
+    if (wr_active) begin
+      writing_map[wr_entry] = 1'b1;
     end
   end
 
   assign shown_aborted = track_aborted & ~writing_map;
   assign aborted_o = tls_entry_map_t'(shown_aborted);
 
+  // The marker entry stays outside the free list.
   tls_credit_alloc #(
-      .COUNT(ENTRIES)
+      .COUNT(TLP_ENTRIES)
   ) u_entry_alloc (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .take_i (entry_take),
-      .free_i (entry_free),
+      .free_i (entry_free[TLP_ENTRIES-1:0]),
       .avail_o(entry_avail),
       .index_o(entry_next)
-  );
-
-  tls_credit_alloc #(
-      .COUNT(SLOTS)
-  ) u_slot_alloc (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .take_i (slot_take),
-      .free_i (slot_free),
-      .avail_o(slot_avail),
-      .index_o(slot_next)
   );
 
   // LINK
   logic link_valid_q;
   tls_link_t link_q;
+  logic link_input;
+
+  assign link_input = word_fire && tlp_store &&
+      ((in_word_i.sop && (tlp_info.action == ACT_FORWARD) && !sop_unlinked) ||
+       (in_word_i.eop && (tlp_info.action != ACT_FORWARD) && !in_word_i.rx_err));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       link_valid_q <= 1'b0;
       link_q       <= '0;
     end else begin
-      link_valid_q <= word_fire && tlp_store &&
-          ((in_word_i.sop && (tlp_info.action == ACT_FORWARD)) ||
-           (in_word_i.eop && (tlp_info.action != ACT_FORWARD) && !in_word_i.rx_err));
-      if (word_fire) begin
+      link_valid_q <= link_input || marker_link;
+      if (marker_link) begin
+        link_q.src         <= tls_port_t'(PORT);
+        link_q.entry       <= tls_entry_t'(MARKER_ENTRY);
+        link_q.egress_mask <= marker_mask;
+        link_q.info        <= marker_info;
+      end else if (word_fire) begin
         link_q.src         <= tls_port_t'(PORT);
         link_q.entry       <= tls_entry_t'(tlp_entry);
         link_q.egress_mask <= tlp_mask;
@@ -594,7 +536,7 @@ module tls_credit
   // OPEN AND CLOSE
   // After a port reset the port stays closed until every entry from before it is freed, so
   // the new InitFC values never meet old credits.
-  assign open_rise = !open_q && !port_rst_i && !track_allocated && !hold_valid_q;
+  assign open_rise = !open_q && !port_rst_i && !track_allocated && !store_hold && !marker_owed_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -607,7 +549,7 @@ module tls_credit
   end
 
   assign fc_init_ready_o = open_q;
-  assign holds_o = in_tlp_q || hold_valid_q || track_busy || rx_busy || err_valid_q;
+  assign holds_o = in_tlp_q || store_busy || track_busy || rx_busy || err_valid_q || marker_owed_q;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -623,28 +565,22 @@ module tls_credit
       in_valid_i |-> (in_word_i.sop == !in_tlp_q))
   else $error("tls_credit: word out of TLP framing");
 
-  a_read_bank_free :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_payload |-> !bank_busy_o[rd_bank])
-  else $error("tls_credit: read of bank %0d while the writer holds it", rd_bank);
-
-  a_read_written :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rd_valid_i && wr_active_o && (rd_req_i.entry == wr_entry_o) |-> rd_req_i.widx < wr_words_o)
-  else $error("tls_credit: read of word %0d not yet written", rd_req_i.widx);
-
-  a_no_bank_collision :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (bank_write & bank_read) == '0);
-
   a_hold_blocks_input :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) hold_valid_q |-> !in_ready_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) store_hold |-> !in_ready_o);
 
-  a_hold_one_cycle :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) hold_valid_q |=> !hold_valid_q);
+  a_marker_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) marker_link |-> !link_input && !input_fin);
 
-  if (!HOLD_EN) begin : g_upstream_check
-    a_upstream_never_holds :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) !hold_valid_q);
+  a_marker_closed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) marker_owed_q |-> !open_q);
+
+  if (!MARKER_EN) begin : g_no_marker
+    a_upstream_no_marker :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !marker_owed_q && !marker_busy_q);
   end
+
+  a_sizes_fit :
+  assert property (@(posedge clk_i) (ENTRIES <= MAX_ENTRIES) && (CHUNKS <= MAX_CHUNKS));
 
   // A stored TLP is at most Max_Payload_Size, so its data credits fit the entry's field.
   a_stored_dcred_fits :

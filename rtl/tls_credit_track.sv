@@ -6,17 +6,13 @@ module tls_credit_track
     parameter int unsigned PORT = 0,
     localparam int unsigned NUM_PORTS = CFG.num_dsp + 1,
     localparam int unsigned ENTRIES = tls_hdr_entries(CFG, PORT),
-    localparam int unsigned EIDX_W = $clog2(ENTRIES),
-    localparam int unsigned SLOTS = tls_slots(CFG, PORT),
-    localparam int unsigned SIDX_W = $clog2(SLOTS)
+    localparam int unsigned EIDX_W = $clog2(ENTRIES)
 ) (
     input logic clk_i,
     input logic rst_ni,
     input logic port_rst_i,
     input logic alloc_valid_i,
     input logic [EIDX_W-1:0] alloc_entry_i,
-    input logic [SIDX_W-1:0] alloc_slot_i,
-    input logic alloc_has_slot_i,
     input logic [NUM_PORTS-1:0] alloc_mask_i,
     input tls_class_e alloc_cls_i,
     input logic [TLP_DCRED_W-1:0] alloc_dcred_i,
@@ -27,10 +23,9 @@ module tls_credit_track
     input logic fin_unlink_i,  // never linked, no release comes
     input logic [NUM_PORTS-1:0] rel_valid_i,
     input logic [NUM_PORTS-1:0][EIDX_W-1:0] rel_entry_i,
-    input logic [EIDX_W-1:0] lookup_entry_i,
-    output logic [SIDX_W-1:0] lookup_slot_o,
+    output logic free_valid_o,  // one entry freed per cycle, with its chunks
+    output logic [EIDX_W-1:0] free_entry_o,
     output logic [ENTRIES-1:0] entry_free_o,
-    output logic [SLOTS-1:0] slot_free_o,
     output logic [NUM_CLASSES-1:0][HCRED_W-1:0] ret_hdr_o,
     output logic [NUM_CLASSES-1:0][DCRED_W-1:0] ret_data_o,
     output logic [ENTRIES-1:0] aborted_o,
@@ -38,26 +33,18 @@ module tls_credit_track
     output logic busy_o
 );
 
-  // Every release may free a different entry, and the writer may free one more.
-  localparam int unsigned NUM_EVENTS = NUM_PORTS + 1;
-  localparam int unsigned FIN_EVENT = NUM_PORTS;
-  localparam int unsigned SUM_LEVELS = $clog2(NUM_EVENTS);
-  localparam int unsigned SUM_LEAVES = 1 << SUM_LEVELS;
-
   // ENTRY STATE
   logic [ENTRIES-1:0] alloc_q;
   logic [ENTRIES-1:0][NUM_PORTS-1:0] pending_q;  // egresses yet to release
   logic [ENTRIES-1:0] written_q;
   logic [ENTRIES-1:0] aborted_q;
   logic [ENTRIES-1:0] noret_q;
+  logic [ENTRIES-1:0] done_q;  // released and finished, waiting for its free
   tls_class_e [ENTRIES-1:0] cls_q;
   logic [ENTRIES-1:0][TLP_DCRED_W-1:0] dcred_q;
-  logic [ENTRIES-1:0][SIDX_W-1:0] slot_q;
-  logic [ENTRIES-1:0] has_slot_q;
 
   // RELEASE DECODE
   logic [ENTRIES-1:0][NUM_PORTS-1:0] rel_clear;
-  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] rel_same;  // egresses releasing the same entry
 
   always_comb begin
     rel_clear = '0;
@@ -68,145 +55,82 @@ module tls_credit_track
     end
   end
 
-  always_comb begin
-    for (int unsigned e = 0; e < NUM_PORTS; e++) begin
-      for (int unsigned f = 0; f < NUM_PORTS; f++) begin
-        rel_same[e][f] = rel_valid_i[f] && (rel_entry_i[f] == rel_entry_i[e]);
-      end
-    end
-  end
-
-  // FREE EVENTS
-  // An entry is freed by the event that leaves it with no pending egress and its last word
-  // taken. When several egresses release it together, the lowest one owns the free.
-  logic [NUM_EVENTS-1:0] ev_valid;
-  logic [NUM_EVENTS-1:0][EIDX_W-1:0] ev_entry;
-  logic [NUM_EVENTS-1:0] ev_ret;
-  tls_class_e [NUM_EVENTS-1:0] ev_cls;
-  logic [NUM_EVENTS-1:0][TLP_DCRED_W-1:0] ev_dcred;
-  logic [NUM_EVENTS-1:0] ev_has_slot;
-  logic [NUM_EVENTS-1:0][SIDX_W-1:0] ev_slot;
-
-  always_comb begin
-    for (int unsigned e = 0; e < NUM_PORTS; e++) begin
-      logic [EIDX_W-1:0] entry;
-      logic fin_here;
-      logic lower_same;
-      logic [NUM_PORTS-1:0] pend_after;
-      entry = rel_entry_i[e];
-      fin_here = fin_valid_i && (fin_entry_i == entry);
-      lower_same = 1'b0;
-      for (int unsigned f = 0; f < e; f++) begin
-        lower_same = lower_same || rel_same[e][f];
-      end
-      pend_after = pending_q[entry] & ~rel_same[e];
-      ev_valid[e] = rel_valid_i[e] && !lower_same && alloc_q[entry] && (pend_after == '0) &&
-          (written_q[entry] || aborted_q[entry] || fin_here);
-      ev_entry[e] = entry;
-      ev_ret[e] = !noret_q[entry] && !(fin_here && fin_noret_i) && !port_rst_i;
-      ev_cls[e] = cls_q[entry];
-      ev_dcred[e] = dcred_q[entry];
-      ev_has_slot[e] = has_slot_q[entry];
-      ev_slot[e] = slot_q[entry];
-    end
-  end
-
+  // DONE DETECTION
+  // An entry is done in the cycle that leaves it with no pending egress and its last word
+  // taken. Any number of entries may be done together, and each waits in done_q.
   logic fin_new;  // a one-word TLP is allocated and finished in the same cycle
-  logic fin_released;
-  logic [NUM_PORTS-1:0] fin_pend_after;
+  logic [ENTRIES-1:0] done_set;
 
   assign fin_new = alloc_valid_i && (alloc_entry_i == fin_entry_i);
-  assign fin_released = (rel_clear[fin_entry_i] != '0);
 
   always_comb begin
-    if (fin_unlink_i) begin
-      fin_pend_after = '0;
-    end else if (fin_new) begin
-      fin_pend_after = alloc_mask_i;
-    end else begin
-      fin_pend_after = pending_q[fin_entry_i] & ~rel_clear[fin_entry_i];
-    end
-    ev_valid[FIN_EVENT] = fin_valid_i && !fin_released && (fin_pend_after == '0);
-    ev_entry[FIN_EVENT] = fin_entry_i;
-    if (fin_new) begin
-      ev_ret[FIN_EVENT] = !fin_noret_i && !port_rst_i;
-      ev_cls[FIN_EVENT] = alloc_cls_i;
-      ev_dcred[FIN_EVENT] = alloc_dcred_i;
-      ev_has_slot[FIN_EVENT] = alloc_has_slot_i;
-      ev_slot[FIN_EVENT] = alloc_slot_i;
-    end else begin
-      ev_ret[FIN_EVENT] = !noret_q[fin_entry_i] && !fin_noret_i && !port_rst_i;
-      ev_cls[FIN_EVENT] = cls_q[fin_entry_i];
-      ev_dcred[FIN_EVENT] = dcred_q[fin_entry_i];
-      ev_has_slot[FIN_EVENT] = has_slot_q[fin_entry_i];
-      ev_slot[FIN_EVENT] = slot_q[fin_entry_i];
+    for (int unsigned h = 0; h < ENTRIES; h++) begin
+      logic fin_here;
+      logic new_here;
+      logic [NUM_PORTS-1:0] pend_after;
+      fin_here = fin_valid_i && (fin_entry_i == EIDX_W'(h));
+      new_here = fin_here && fin_new;
+      if (fin_here && fin_unlink_i) begin
+        pend_after = '0;
+      end else if (new_here) begin
+        pend_after = alloc_mask_i;
+      end else begin
+        pend_after = pending_q[h] & ~rel_clear[h];
+      end
+      done_set[h] = (alloc_q[h] || new_here) && !done_q[h] && (pend_after == '0) &&
+          (written_q[h] || aborted_q[h] || fin_here);
     end
   end
 
-  // FREE STAGE
-  logic [NUM_EVENTS-1:0] ev_valid_q;
-  logic [NUM_EVENTS-1:0][EIDX_W-1:0] ev_entry_q;
-  logic [NUM_EVENTS-1:0] ev_ret_q;
-  tls_class_e [NUM_EVENTS-1:0] ev_cls_q;
-  logic [NUM_EVENTS-1:0][TLP_DCRED_W-1:0] ev_dcred_q;
-  logic [NUM_EVENTS-1:0] ev_has_slot_q;
-  logic [NUM_EVENTS-1:0][SIDX_W-1:0] ev_slot_q;
+  // FREE PICK
+  // Frees are taken one per cycle in round-robin order. A port receives at most one TLP per
+  // cycle, so the backlog of done entries clears.
+  logic pick_valid;
+  logic [EIDX_W-1:0] pick_entry;
+  logic free_valid_q;
+  logic [EIDX_W-1:0] free_entry_q;
+
+  tls_credit_pick #(
+      .COUNT(ENTRIES)
+  ) u_pick (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  (done_q),
+      .take_i (1'b1),
+      .valid_o(pick_valid),
+      .index_o(pick_entry)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ev_valid_q <= '0;
+      free_valid_q <= 1'b0;
+      free_entry_q <= '0;
     end else begin
-      ev_valid_q <= ev_valid;
+      free_valid_q <= pick_valid;
+      if (pick_valid) begin
+        free_entry_q <= pick_entry;
+      end
     end
-  end
-
-  always_ff @(posedge clk_i) begin
-    ev_entry_q    <= ev_entry;
-    ev_ret_q      <= ev_ret;
-    ev_cls_q      <= ev_cls;
-    ev_dcred_q    <= ev_dcred;
-    ev_has_slot_q <= ev_has_slot;
-    ev_slot_q     <= ev_slot;
   end
 
   always_comb begin
     entry_free_o = '0;
-    slot_free_o  = '0;
-    for (int unsigned k = 0; k < NUM_EVENTS; k++) begin
-      if (ev_valid_q[k]) begin
-        entry_free_o[ev_entry_q[k]] = 1'b1;
-        if (ev_has_slot_q[k]) begin
-          slot_free_o[ev_slot_q[k]] = 1'b1;
-        end
-      end
+    if (free_valid_q) begin
+      entry_free_o[free_entry_q] = 1'b1;
     end
   end
 
-  // CREDIT RETURN SUMS
-  // Summed as a balanced tree per class, one register stage before the counters.
-  logic [NUM_CLASSES-1:0][SUM_LEVELS:0][SUM_LEAVES-1:0][HCRED_W-1:0] hdr_node;
-  logic [NUM_CLASSES-1:0][SUM_LEVELS:0][SUM_LEAVES-1:0][DCRED_W-1:0] data_node;
+  assign free_valid_o = free_valid_q;
+  assign free_entry_o = free_entry_q;
+
+  // CREDIT RETURN
+  // Credits go back one cycle after the free, never ahead of the chunks. Entries held across a
+  // port reset belong to the old credit count and return nothing.
   logic [NUM_CLASSES-1:0][HCRED_W-1:0] ret_hdr_q;
   logic [NUM_CLASSES-1:0][DCRED_W-1:0] ret_data_q;
+  logic free_ret;
 
-  always_comb begin
-    hdr_node  = '0;
-    data_node = '0;
-    for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
-      for (int unsigned k = 0; k < NUM_EVENTS; k++) begin
-        if (ev_valid_q[k] && ev_ret_q[k] && (ev_cls_q[k] == tls_class_e'(c))) begin
-          hdr_node[c][0][k]  = HCRED_W'(1);
-          data_node[c][0][k] = DCRED_W'(ev_dcred_q[k]);
-        end
-      end
-      for (int unsigned level = 0; level < SUM_LEVELS; level++) begin
-        for (int unsigned i = 0; i < (SUM_LEAVES >> (level + 1)); i++) begin
-          hdr_node[c][level+1][i]  = hdr_node[c][level][2*i] + hdr_node[c][level][2*i+1];
-          data_node[c][level+1][i] = data_node[c][level][2*i] + data_node[c][level][2*i+1];
-        end
-      end
-    end
-  end
+  assign free_ret = free_valid_q && !noret_q[free_entry_q] && !port_rst_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -214,8 +138,13 @@ module tls_credit_track
       ret_data_q <= '0;
     end else begin
       for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
-        ret_hdr_q[c]  <= port_rst_i ? '0 : hdr_node[c][SUM_LEVELS][0];
-        ret_data_q[c] <= port_rst_i ? '0 : data_node[c][SUM_LEVELS][0];
+        if (free_ret && (cls_q[free_entry_q] == tls_class_e'(c))) begin
+          ret_hdr_q[c]  <= HCRED_W'(1);
+          ret_data_q[c] <= DCRED_W'(dcred_q[free_entry_q]);
+        end else begin
+          ret_hdr_q[c]  <= '0;
+          ret_data_q[c] <= '0;
+        end
       end
     end
   end
@@ -226,15 +155,20 @@ module tls_credit_track
   // ENTRY STATE UPDATE
   logic [ENTRIES-1:0] alloc_hit;
   logic [ENTRIES-1:0] fin_hit;
+  logic [ENTRIES-1:0] pick_hit;
 
   always_comb begin
     alloc_hit = '0;
     fin_hit   = '0;
+    pick_hit  = '0;
     if (alloc_valid_i) begin
       alloc_hit[alloc_entry_i] = 1'b1;
     end
     if (fin_valid_i) begin
       fin_hit[fin_entry_i] = 1'b1;
+    end
+    if (pick_valid) begin
+      pick_hit[pick_entry] = 1'b1;
     end
   end
 
@@ -245,6 +179,7 @@ module tls_credit_track
       written_q <= '0;
       aborted_q <= '0;
       noret_q   <= '0;
+      done_q    <= '0;
     end else begin
       for (int unsigned h = 0; h < ENTRIES; h++) begin
         if (alloc_hit[h]) begin
@@ -253,12 +188,14 @@ module tls_credit_track
           written_q[h] <= fin_hit[h] && !fin_aborted_i;
           aborted_q[h] <= fin_hit[h] && fin_aborted_i;
           noret_q[h]   <= fin_hit[h] && fin_noret_i;
+          done_q[h]    <= done_set[h];
         end else if (entry_free_o[h]) begin
           alloc_q[h]   <= 1'b0;
           pending_q[h] <= '0;
           written_q[h] <= 1'b0;
           aborted_q[h] <= 1'b0;
           noret_q[h]   <= 1'b0;
+          done_q[h]    <= 1'b0;
         end else begin
           pending_q[h] <= (fin_hit[h] && fin_unlink_i) ? '0 : (pending_q[h] & ~rel_clear[h]);
           if (fin_hit[h]) begin
@@ -267,6 +204,7 @@ module tls_credit_track
           end
           // Entries held across a port reset drain normally but belong to the old credit count.
           noret_q[h] <= noret_q[h] || (fin_hit[h] && fin_noret_i) || port_rst_i;
+          done_q[h]  <= (done_q[h] || done_set[h]) && !pick_hit[h];
         end
       end
     end
@@ -274,18 +212,15 @@ module tls_credit_track
 
   always_ff @(posedge clk_i) begin
     if (alloc_valid_i) begin
-      cls_q[alloc_entry_i]      <= alloc_cls_i;
-      dcred_q[alloc_entry_i]    <= alloc_dcred_i;
-      slot_q[alloc_entry_i]     <= alloc_slot_i;
-      has_slot_q[alloc_entry_i] <= alloc_has_slot_i;
+      cls_q[alloc_entry_i]   <= alloc_cls_i;
+      dcred_q[alloc_entry_i] <= alloc_dcred_i;
     end
   end
 
   // OUTPUTS
-  assign lookup_slot_o = slot_q[lookup_entry_i];
   assign aborted_o = aborted_q;
   assign allocated_o = (alloc_q != '0);
-  assign busy_o = allocated_o || (ev_valid_q != '0) || (ret_hdr_q != '0);
+  assign busy_o = allocated_o || free_valid_q || (ret_hdr_q != '0);
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -310,11 +245,16 @@ module tls_credit_track
       fin_valid_i && !fin_new |-> !written_q[fin_entry_i] && !aborted_q[fin_entry_i]);
 
   a_unlinked_unreleased :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) fin_valid_i && fin_unlink_i |-> !fin_released);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fin_valid_i && fin_unlink_i |-> rel_clear[fin_entry_i] == '0);
 
-  a_free_allocated :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (entry_free_o & ~alloc_q) == '0)
-  else $error("tls_credit_track: free of an unallocated entry");
+  a_done_allocated :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (done_q & ~alloc_q) == '0)
+  else $error("tls_credit_track: free pending for an unallocated entry");
+
+  a_done_settled :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pick_valid |-> pending_q[pick_entry] == '0 && (written_q[pick_entry] || aborted_q[pick_entry]));
 
   a_free_no_alloc :
   assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_valid_i |-> !entry_free_o[alloc_entry_i]);

@@ -6,7 +6,9 @@ package tls_pkg;
   localparam int unsigned PORT_W = 4;
   localparam int unsigned ENTRY_W = 8;
   localparam int unsigned MAX_ENTRIES = 1 << ENTRY_W;
-  localparam int unsigned SLOT_W = 8;
+  localparam int unsigned CHUNK_W = 10;  // payload chunk index
+  localparam int unsigned MAX_CHUNKS = 1 << CHUNK_W;
+  localparam int unsigned CHUNK_BYTES = 64;  // one word in each payload bank
   localparam int unsigned WORD_W = 256;
   localparam int unsigned WORD_DW = 8;
   localparam int unsigned WIDX_W = 5;  // word index inside one TLP, word 0 holds the header
@@ -24,7 +26,6 @@ package tls_pkg;
   typedef logic [PORT_W-1:0] tls_port_t;
   typedef logic [MAX_PORTS-1:0] tls_mask_t;
   typedef logic [ENTRY_W-1:0] tls_entry_t;
-  typedef logic [SLOT_W-1:0] tls_slot_t;
   typedef logic [WIDX_W-1:0] tls_widx_t;
   typedef logic [MAX_ENTRIES-1:0] tls_entry_map_t;
   typedef logic [15:0] tls_id_t;
@@ -33,9 +34,9 @@ package tls_pkg;
   typedef struct packed {
     int unsigned num_dsp;         // downstream ports, 2 to 8
     int unsigned mps_bytes;       // largest Max_Payload_Size supported
-    int unsigned up_slots;        // payload slots of Max_Payload_Size bytes
-    int unsigned dn_slots;
-    int unsigned up_hdr_entries;  // header store entries
+    int unsigned up_chunks;       // payload chunks of 64 bytes
+    int unsigned dn_chunks;
+    int unsigned up_hdr_entries;  // header store entries, the reset marker's included
     int unsigned dn_hdr_entries;
     int unsigned up_ph;           // advertised credits, fixed per type
     int unsigned up_pd;
@@ -61,40 +62,63 @@ package tls_pkg;
     int unsigned revision_id;
   } tls_cfg_t;
 
-  localparam int unsigned UP_BUFFER_BYTES = 16384;
-  localparam int unsigned DN_BUFFER_BYTES = 8192;
-  localparam int unsigned NP_SLOTS = 4;      // slots reachable by non-posted requests with data
-  localparam int unsigned SPARE_ENTRIES = 4; // discarded copies waiting for release
-  localparam int unsigned SPARE_SLOTS = 4;
+  // Posted and completion credits each cover a 1 us round trip at the port's rate, in every
+  // build. Non-posted data credits serve I/O and configuration writes and AtomicOps.
+  localparam int unsigned UP_HDR_CREDITS = 112;
+  localparam int unsigned DN_HDR_CREDITS = 56;
+  localparam int unsigned UP_DATA_CREDITS = 1024;
+  localparam int unsigned DN_DATA_CREDITS = 512;
+  localparam int unsigned UP_NP_HDR_CREDITS = 16;
+  localparam int unsigned DN_NP_HDR_CREDITS = 8;
+  localparam int unsigned NP_DATA_CREDITS = 4;
+  localparam int unsigned SPARE_ENTRIES = 4;  // discarded copies waiting for release
+  localparam int unsigned MARKER_ENTRIES = 1;  // kept free for the reset marker, downstream
 
-  // Header credits bound the slots in use, because a TLP never takes more than one slot.
-  // A non-posted request that needs a slot carries at least one data credit, digest included,
-  // so its data credits equal its slots. Spares hold copies that failed after cut-through began
-  // and wait for their egresses while the replay arrives.
+  // A TLP with k data credits takes at most ceil(k/4) chunks: a four-dword header with a
+  // digest leaves three data dwords in word 0. Completions have three-dword headers, which
+  // saves one more dword, so they take at most ceil((k-1)/4).
+  function automatic int unsigned tls_min(int unsigned a, int unsigned b);
+    return (a < b) ? a : b;
+  endfunction
+
+  function automatic int unsigned tls_posted_chunks(int unsigned hdr, int unsigned data,
+                                                    int unsigned mps_bytes);
+    return tls_min((data + 3 * hdr) / 4, hdr * (mps_bytes / CHUNK_BYTES));
+  endfunction
+
+  function automatic int unsigned tls_cpl_chunks(int unsigned hdr, int unsigned data,
+                                                 int unsigned mps_bytes);
+    return tls_min((data + 2 * hdr) / 4, hdr * (mps_bytes / CHUNK_BYTES));
+  endfunction
+
+  // Every mix of TLPs within the advertised credits fits the payload memory, and the spares
+  // hold copies that failed after cut-through began while their replays arrive.
   function automatic tls_cfg_t tls_cfg_build(int unsigned num_dsp, int unsigned mps_bytes);
     tls_cfg_t cfg;
-    int unsigned up_share;
-    int unsigned dn_share;
+    int unsigned columns;
     cfg.num_dsp = num_dsp;
     cfg.mps_bytes = mps_bytes;
-    cfg.up_slots = UP_BUFFER_BYTES / mps_bytes;
-    cfg.dn_slots = DN_BUFFER_BYTES / mps_bytes;
-    up_share = (cfg.up_slots - NP_SLOTS - SPARE_SLOTS) / 2;
-    dn_share = (cfg.dn_slots - NP_SLOTS - SPARE_SLOTS) / 2;
-    cfg.up_ph = up_share;
-    cfg.up_pd = up_share * (mps_bytes / 16);
-    cfg.up_nph = 16;
-    cfg.up_npd = NP_SLOTS;
-    cfg.up_cplh = up_share;
-    cfg.up_cpld = up_share * (mps_bytes / 16);
-    cfg.dn_ph = dn_share;
-    cfg.dn_pd = dn_share * (mps_bytes / 16);
-    cfg.dn_nph = 8;
-    cfg.dn_npd = NP_SLOTS;
-    cfg.dn_cplh = dn_share;
-    cfg.dn_cpld = dn_share * (mps_bytes / 16);
+    columns = mps_bytes / CHUNK_BYTES;
+    cfg.up_ph = UP_HDR_CREDITS;
+    cfg.up_pd = UP_DATA_CREDITS;
+    cfg.up_nph = UP_NP_HDR_CREDITS;
+    cfg.up_npd = NP_DATA_CREDITS;
+    cfg.up_cplh = UP_HDR_CREDITS;
+    cfg.up_cpld = UP_DATA_CREDITS;
+    cfg.dn_ph = DN_HDR_CREDITS;
+    cfg.dn_pd = DN_DATA_CREDITS;
+    cfg.dn_nph = DN_NP_HDR_CREDITS;
+    cfg.dn_npd = NP_DATA_CREDITS;
+    cfg.dn_cplh = DN_HDR_CREDITS;
+    cfg.dn_cpld = DN_DATA_CREDITS;
     cfg.up_hdr_entries = cfg.up_ph + cfg.up_nph + cfg.up_cplh + SPARE_ENTRIES;
-    cfg.dn_hdr_entries = cfg.dn_ph + cfg.dn_nph + cfg.dn_cplh + SPARE_ENTRIES;
+    cfg.dn_hdr_entries = cfg.dn_ph + cfg.dn_nph + cfg.dn_cplh + SPARE_ENTRIES + MARKER_ENTRIES;
+    cfg.up_chunks = tls_posted_chunks(cfg.up_ph, cfg.up_pd, mps_bytes) +
+        tls_cpl_chunks(cfg.up_cplh, cfg.up_cpld, mps_bytes) +
+        tls_min(cfg.up_npd, cfg.up_nph * columns) + SPARE_ENTRIES * columns;
+    cfg.dn_chunks = tls_posted_chunks(cfg.dn_ph, cfg.dn_pd, mps_bytes) +
+        tls_cpl_chunks(cfg.dn_cplh, cfg.dn_cpld, mps_bytes) +
+        tls_min(cfg.dn_npd, cfg.dn_nph * columns) + SPARE_ENTRIES * columns;
     cfg.ido_ids = 4;
     cfg.out_fifo_words = 4;
     cfg.l0s_entry = 16;
@@ -480,12 +504,16 @@ package tls_pkg;
     return (port == 0) ? cfg.up_hdr_entries : cfg.dn_hdr_entries;
   endfunction
 
-  function automatic int unsigned tls_slots(tls_cfg_t cfg, int unsigned port);
-    return (port == 0) ? cfg.up_slots : cfg.dn_slots;
+  function automatic int unsigned tls_chunks(tls_cfg_t cfg, int unsigned port);
+    return (port == 0) ? cfg.up_chunks : cfg.dn_chunks;
   endfunction
 
-  function automatic int unsigned tls_slot_words(tls_cfg_t cfg);
-    return cfg.mps_bytes / 32;
+  function automatic int unsigned tls_chunk_columns(tls_cfg_t cfg);
+    return cfg.mps_bytes / CHUNK_BYTES;
+  endfunction
+
+  function automatic int unsigned tls_marker_entries(int unsigned port);
+    return (port == 0) ? 0 : MARKER_ENTRIES;
   endfunction
 
 endpackage

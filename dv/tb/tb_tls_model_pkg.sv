@@ -53,10 +53,9 @@ package tb_tls_model_pkg;
   // ADVERTISED CREDITS
   // Computed from the flow-control table of the interface specification.
   function automatic int unsigned spec_credit(int unsigned port, int unsigned cls, bit data);
-    int unsigned slots = ((port == 0) ? 16384 : 8192) / MPS_BYTES;
-    int unsigned share = (slots - 8) / 2;
     if (cls == 1) return data ? 4 : ((port == 0) ? 16 : 8);
-    return data ? share * MPS_BYTES / 16 : share;
+    if (data) return (port == 0) ? 1024 : 512;
+    return (port == 0) ? 112 : 56;
   endfunction
 
   // PORT CONTROL

@@ -57,19 +57,48 @@ module tb_tls_credit_bench
 
   localparam tls_cfg_t CFG = CFG_DEFAULT;
   localparam int unsigned NUM_PORTS = CFG.num_dsp + 1;
-  localparam int unsigned ENTRIES = tls_hdr_entries(CFG, PORT);
-  localparam int unsigned SLOTS = tls_slots(CFG, PORT);
-  localparam int unsigned SLOT_WORDS = tls_slot_words(CFG);
   localparam int unsigned MPS_DW = CFG.mps_bytes / 4;
+  localparam int unsigned FREE_LAG = 24;  // cycles a released entry may stay counted as held
+
+  // SPECIFICATION FIGURES
+  // Flow-control table and buffer sizes of the interface specification, written out here
+  // apart from the configuration package.
+  localparam int unsigned SPEC_PH = (PORT == 0) ? 112 : 56;
+  localparam int unsigned SPEC_PD = (PORT == 0) ? 1024 : 512;
+  localparam int unsigned SPEC_NPH = (PORT == 0) ? 16 : 8;
+  localparam int unsigned SPEC_NPD = 4;
+  localparam int unsigned SPEC_SPARES = 4;
+  localparam int unsigned MARKERS = (PORT == 0) ? 0 : 1;
+  localparam int unsigned COLUMNS = CFG.mps_bytes / 64;  // chunks of one TLP at most
+  localparam int unsigned PAY_WORDS = 2 * COLUMNS;
+
+  function automatic int unsigned min_of(int unsigned a, int unsigned b);
+    return (a < b) ? a : b;
+  endfunction
+
+  // Chunk bound of one class at its advertised credits
+  function automatic int unsigned class_chunks(int cls);
+    case (cls)
+      CLS_P: return min_of((SPEC_PD + 3 * SPEC_PH) / 4, SPEC_PH * COLUMNS);
+      CLS_CPL: return min_of((SPEC_PD + 2 * SPEC_PH) / 4, SPEC_PH * COLUMNS);
+      default: return min_of(SPEC_NPD, SPEC_NPH * COLUMNS);
+    endcase
+  endfunction
+
+  localparam int unsigned ENTRIES = 2 * SPEC_PH + SPEC_NPH + SPEC_SPARES + MARKERS;
+  localparam int unsigned TLP_ENTRIES = ENTRIES - MARKERS;
+  localparam int unsigned CHUNKS = class_chunks(CLS_P) + class_chunks(CLS_CPL) +
+      class_chunks(CLS_NP) + SPEC_SPARES * COLUMNS;
 
   typedef enum int {
     MODE_RANDOM,
     MODE_QUIESCE,
     MODE_OVERFLOW,
-    MODE_SPARE
+    MODE_SPARE,
+    MODE_FILL
   } mode_e;
 
-  // ADVERTISED CREDITS, FROM THE CONFIGURATION
+  // ADVERTISED CREDITS
   int unsigned adv_hdr[NUM_CLASSES];
   int unsigned adv_data[NUM_CLASSES];
 
@@ -176,7 +205,23 @@ module tb_tls_credit_bench
     longint unsigned complete_cycle;
     bit aborted_exp;
     bit noret;
+    bit marker;
     int unsigned rel_left;
+    int unsigned chunks;  // reserved at its first word, from its header's length
+
+    function automatic tlp_c replay(int unsigned new_id);
+      tlp_c t;
+      t = new();
+      t.id = new_id;
+      t.desc = desc;
+      // The replay is whole, even when the discarded copy was cut short or ran long.
+      for (int unsigned k = 0; k < desc.info.nwords; k++) begin
+        t.words.push_back((k < words.size()) ? words[k] : words[0] ^ tls_word_t'(k));
+      end
+      t.entry = -1;
+      t.chunks = chunks;
+      return t;
+    endfunction
   endclass
 
   // RANDOM HELPERS
@@ -206,6 +251,14 @@ module tb_tls_credit_bench
   int unsigned overflow_left;
   bit spare_multi;
   int unsigned spare_stalls;
+  tlp_c fill_q[$];
+  tlp_c replay_tlp;
+  bit port_rst_q;
+  bit marker_owed;
+  longint unsigned marker_due;  // cycle by which the owed marker must be linked
+  tlp_c marker_tlp;  // marker of this port until it is released
+  longint unsigned retired_at[$];  // cycles of recent frees, for the stall rule
+  int unsigned retired_chunks[$];
 
   logic [HCRED_W-1:0] cl_hdr[NUM_CLASSES];  // partner's view of our allocated credits
   logic [DCRED_W-1:0] cl_data[NUM_CLASSES];
@@ -268,6 +321,10 @@ module tb_tls_credit_bench
   int unsigned n_fc_out;
   int unsigned n_multi_release;
   int unsigned n_stalls;
+  int unsigned n_replays;
+  int unsigned n_markers;
+  int unsigned n_markers_merged;
+  int unsigned n_fills;
   int unsigned tlp_ids;
 
   function automatic void reset_model();
@@ -292,6 +349,10 @@ module tb_tls_credit_bench
     rd_check = 1'b0;
     open_seen = 1'b0;
     init_seq = 0;
+    replay_tlp = null;
+    port_rst_q = 1'b1;
+    marker_owed = 1'b0;
+    marker_tlp = null;
     reset_partner();
   endfunction
 
@@ -314,6 +375,8 @@ module tb_tls_credit_bench
       live[h] = null;
     end
     live_count = 0;
+    retired_at.delete();
+    retired_chunks.delete();
     for (int e = 0; e < NUM_PORTS; e++) begin
       eg_q[e].delete();
       eg_k[e] = 0;
@@ -352,7 +415,51 @@ module tb_tls_credit_bench
         give_back(t);
       end
       t.entry = -1;
+      retired_at.push_back(cycle);
+      retired_chunks.push_back(t.chunks);
+      if (t.marker) begin
+        marker_tlp = null;
+        if (marker_owed) begin
+          marker_due = cycle + FREE_LAG;
+        end
+      end
     end
+  endfunction
+
+  // BUFFER OCCUPANCY
+  // Entries and chunks held by TLPs, counting frees of the last FREE_LAG cycles as still held
+  // because the buffer frees them a few cycles after the release.
+  function automatic int unsigned entries_held();
+    int unsigned n;
+    n = live_count - ((marker_tlp != null && marker_tlp.entry >= 0) ? 1 : 0);
+    foreach (retired_at[i]) begin
+      if (cycle <= retired_at[i] + FREE_LAG) n++;
+    end
+    return n;
+  endfunction
+
+  function automatic int unsigned chunks_held();
+    int unsigned n;
+    n = 0;
+    for (int h = 0; h < ENTRIES; h++) begin
+      if (live[h] != null) n += live[h].chunks;
+    end
+    foreach (retired_at[i]) begin
+      if (cycle <= retired_at[i] + FREE_LAG) n += retired_chunks[i];
+    end
+    return n;
+  endfunction
+
+  function automatic void prune_retired();
+    while (retired_at.size() != 0 && cycle > retired_at[0] + FREE_LAG) begin
+      void'(retired_at.pop_front());
+      void'(retired_chunks.pop_front());
+    end
+  endfunction
+
+  // Chunks reserved by a TLP at its first word, whatever happens to it later.
+  function automatic int unsigned need_of(tls_desc_t desc);
+    return min_of(int'(desc.info.nwords) / 2, COLUMNS);
   endfunction
 
   // TLP GENERATOR
@@ -387,7 +494,7 @@ module tb_tls_credit_bench
       action = ACT_CONSUME;
       cls = CLS_P;
     end
-    hdr_dw = pct(50) ? 4 : 3;
+    hdr_dw = (pct(50) ? 4 : 3) + (pct(30) ? 1 : 0);  // a digest counts as a header dword here
     if (cls == CLS_NP) begin
       len_dw = pct(60) ? 0 : 1 + rnd(8);
     end else begin
@@ -399,6 +506,7 @@ module tb_tls_credit_bench
       len_dw = 8 + rnd(MPS_DW - 7);
     end
     nwords = (hdr_dw + len_dw + 7) / 8;
+    if (nwords > 31) nwords = 31;
     // A dropped TLP may be far longer than Max_Payload_Size, so count its data credits apart.
     dcred  = (len_dw + 3) / 4;
     if (action == ACT_DROP && pct(30)) begin
@@ -434,21 +542,162 @@ module tb_tls_credit_bench
     end
     nsend = nwords;
     if (t.fail && pct(60)) begin
-      nsend = 1 + rnd((nwords + 1 < SLOT_WORDS + 1) ? nwords + 1 : SLOT_WORDS + 1);
+      nsend = 1 + rnd(min_of(nwords + 1, PAY_WORDS + 1));
     end
     for (int unsigned k = 0; k < nsend; k++) begin
       t.words.push_back(rnd_word());
     end
+    t.chunks = need_of(t.desc);
     return t;
+  endfunction
+
+  // One forwarded TLP with a given header size, digest and data length, for buffer fills.
+  function automatic tlp_c fill_tlp(int cls, int unsigned hdr_dw, int unsigned len_dw);
+    tlp_c t;
+    t = gen_tlp(cls, 0, 1'b0);
+    t.desc.info.dcred = TLP_DCRED_W'((len_dw + 3) / 4);
+    t.desc.info.nwords = tls_widx_t'((hdr_dw + len_dw + 7) / 8);
+    t.desc.info.last_dwc = UP_DWC_W'((hdr_dw + len_dw - 1) % 8 + 1);
+    t.desc.rx_dcred = RX_DCRED_W'((len_dw + 3) / 4);
+    t.words.delete();
+    for (int unsigned k = 0; k < (hdr_dw + len_dw + 7) / 8; k++) begin
+      t.words.push_back(rnd_word());
+    end
+    t.chunks = need_of(t.desc);
+    return t;
+  endfunction
+
+  // The mix that takes the most chunks. Requests get four-dword headers with a digest, so
+  // word 0 carries three data dwords and lengths of 4j+1 credits end one dword into a chunk.
+  // Completions have three-dword headers and the digest, so 4j+2 credits are their worst.
+  function automatic void worst_mix(int cls, ref tlp_c mix[$]);
+    int unsigned hdr;
+    int unsigned data;
+    int unsigned hdr_dw;
+    int unsigned base;
+    int unsigned big;
+    int unsigned n_big;
+    int unsigned rest;
+    int unsigned total;
+    hdr = adv_hdr[cls];
+    data = adv_data[cls];
+    hdr_dw = (cls == CLS_CPL) ? 4 : 5;
+    base = (cls == CLS_CPL) ? 2 : 1;
+    big = (CFG.mps_bytes / 16) - 4 + base;
+    n_big = 0;
+    rest = 0;
+    if (data >= base * hdr) begin
+      n_big = min_of((data - base * hdr) / (big - base), hdr);
+      if (n_big < hdr) rest = data - n_big * big - (hdr - n_big) * base;
+    end
+    total = 0;
+    for (int unsigned i = 0; i < hdr; i++) begin
+      int unsigned k;
+      if (data < base * hdr) begin
+        k = (i < data) ? 1 : 0;
+      end else if (i < n_big) begin
+        k = big;
+      end else begin
+        k = base + ((i == n_big) ? rest : 0);
+      end
+      mix.push_back(fill_tlp(cls, hdr_dw, 4 * k));
+      total += mix[$].chunks;
+    end
+    if (total != class_chunks(cls)) begin
+      fail_now($sformatf("worst mix of class %0d takes %0d chunks, bound %0d", cls, total,
+                         class_chunks(cls)));
+    end
+  endfunction
+
+  // Posted writes of 144 and 208 bytes with 64-bit addresses and digests, which reach the
+  // posted bound with nine and thirteen credits each. Builds whose payload stops short of
+  // 208 bytes take the worst mix instead.
+  function automatic void digest_mix(int cls, ref tlp_c mix[$]);
+    int unsigned hdr;
+    int unsigned data;
+    int unsigned n_long;
+    hdr  = adv_hdr[cls];
+    data = adv_data[cls];
+    if (cls != CLS_P || CFG.mps_bytes < 208 || data < 9 * hdr || data > 13 * hdr) begin
+      worst_mix(cls, mix);
+      return;
+    end
+    n_long = (data - 9 * hdr) / 4;
+    for (int unsigned i = 0; i < hdr; i++) begin
+      mix.push_back(fill_tlp(cls, 5, (i < n_long) ? 52 : 36));
+    end
+  endfunction
+
+  // Lengths of 17 to 32 and 81 to 96 bytes among Max_Payload_Size ones, until the class's
+  // header or data credits are used up.
+  function automatic void rounding_mix(int cls, ref tlp_c mix[$]);
+    int unsigned hdr_left;
+    int unsigned data_left;
+    hdr_left  = adv_hdr[cls];
+    data_left = adv_data[cls];
+    while (hdr_left != 0) begin
+      int unsigned bytes;
+      int unsigned len_dw;
+      int unsigned roll;
+      roll = rnd(3);
+      bytes = (roll == 0) ? 17 + rnd(16) : (roll == 1) ? 81 + rnd(16) : CFG.mps_bytes;
+      if (cls == CLS_NP) bytes = 17 + rnd(16);
+      len_dw = (bytes + 3) / 4;
+      if ((len_dw + 3) / 4 > data_left) len_dw = 4 * data_left;
+      mix.push_back(fill_tlp(cls, (pct(50) ? 4 : 3) + (pct(50) ? 1 : 0), len_dw));
+      hdr_left--;
+      data_left -= (len_dw + 3) / 4;
+    end
   endfunction
 
   // SAMPLE AT EVERY RISING EDGE
   function automatic bit stored_payload(tlp_c t, int unsigned k);
-    return t.stored && (k >= 1) && (k < t.desc.info.nwords) && (k <= SLOT_WORDS);
+    return t.stored && (k >= 1) && (k < t.desc.info.nwords) && (k <= PAY_WORDS);
   endfunction
 
   function automatic void fail_now(string what);
     $fatal(1, "port %0d cycle %0d: %s", PORT, cycle, what);
+  endfunction
+
+  function automatic void check_marker_link();
+    tlp_c t;
+    tls_qinfo_t info_exp;
+    tls_mask_t mask_exp;
+    info_exp = '0;
+    info_exp.action = ACT_CONSUME;
+    info_exp.cls = CLS_P;
+    info_exp.nwords = tls_widx_t'(1);
+    info_exp.last_dwc = UP_DWC_W'(4);
+    info_exp.marker = 1'b1;
+    mask_exp = '0;
+    mask_exp[0] = 1'b1;
+    if (PORT == 0) fail_now("reset marker from the upstream port");
+    if (!marker_owed) fail_now("reset marker with no reset owing one");
+    if (link.src != tls_port_t'(PORT)) fail_now("marker source");
+    if (link.egress_mask != mask_exp) fail_now("marker egress mask");
+    if (link.info != info_exp) fail_now($sformatf("marker info %p", link.info));
+    if (32'(link.entry) >= ENTRIES) fail_now("marker entry beyond the header store");
+    if (live[int'(link.entry)] != null) fail_now("marker linked into an entry in use");
+    t = new();
+    t.id = tlp_ids++;
+    t.entry = int'(link.entry);
+    t.desc = '0;
+    t.desc.info = info_exp;
+    t.desc.egress_mask = mask_exp;
+    t.stored = 1'b1;
+    t.started = 1'b1;
+    t.complete = 1'b1;
+    t.complete_cycle = cycle;
+    t.noret = 1'b1;
+    t.marker = 1'b1;
+    t.rel_left = 1;
+    t.chunks = 0;
+    live[t.entry] = t;
+    live_count++;
+    eg_q[0].push_back(t);
+    marker_tlp = t;
+    marker_owed = 1'b0;
+    n_markers++;
   endfunction
 
   task automatic sample ();
@@ -500,6 +749,8 @@ module tb_tls_credit_bench
           exp_link.rel_left++;
         end
       end
+    end else if (link_valid && link.info.marker) begin
+      check_marker_link();
     end else if (link_valid) begin
       fail_now("unexpected link");
     end
@@ -553,6 +804,7 @@ module tb_tls_credit_bench
     // port opening
     if (fc_init_ready && !open_seen) begin
       if (live_count != 0) fail_now("port opened with entries from before its reset");
+      if (marker_owed) fail_now("port opened before its reset marker was linked");
       for (int c = 0; c < NUM_CLASSES; c++) begin
         if (ca_hdr_model[c] != HCRED_W'(adv_hdr[c]) ||
             ca_data_model[c] != DCRED_W'(adv_data[c])) begin
@@ -618,19 +870,29 @@ module tb_tls_credit_bench
     end
 
     // ingress
-    if (in_valid && !in_ready && !port_rst) n_stalls++;
-    if (mode == MODE_SPARE && in_valid && !in_ready) begin
-      int unsigned slots_held;
-      slots_held = 0;
-      for (int h = 0; h < ENTRIES; h++) begin
-        if (live[h] != null && live[h].desc.info.nwords > 1) slots_held++;
+    // Receive may stall only behind the holding register, or at a first word when no header
+    // entry or too few chunks are free, and never while a fill stays within the credits.
+    prune_retired();
+    if (in_valid && !in_ready && !port_rst && open_seen) begin
+      bit short;
+      n_stalls++;
+      short = in_word.sop && (entries_held() >= TLP_ENTRIES ||
+                              chunks_held() + need_of(in_desc) > CHUNKS);
+      if (mode == MODE_FILL) begin
+        fail_now($sformatf("receive stalled during a fill (%0d entries, %0d chunks held)",
+                           entries_held(), chunks_held()));
       end
-      if (!(live_count == ENTRIES || (in_word.sop && in_desc.info.nwords > 1 && slots_held == SLOTS)))
-      begin
+      if (!hold_pred && !short) begin
         fail_now($sformatf(
-                 "input stalled with %0d entries and %0d slots held", live_count, slots_held));
+                 "receive stalled with %0d entries and %0d chunks held, %0d needed",
+                 entries_held(),
+                 chunks_held(),
+                 need_of(
+                     in_desc
+                 )
+                 ));
       end
-      spare_stalls++;
+      if (mode == MODE_SPARE) spare_stalls++;
     end
     if (fire) begin
       tlp_c t;
@@ -648,7 +910,8 @@ module tb_tls_credit_bench
           cc_hdr[c]  = cc_hdr[c] + 1'b1;
           cc_data[c] = cc_data[c] + DCRED_W'(t.desc.rx_dcred);
         end
-        if (t.stored && t.desc.info.action == ACT_FORWARD) begin
+        // A one-word TLP that arrives with the RX error flag is never linked.
+        if (t.stored && t.desc.info.action == ACT_FORWARD && !(in_word.eop && t.rx_err)) begin
           exp_link_next = t;
         end
         n_tlps++;
@@ -670,7 +933,17 @@ module tb_tls_credit_bench
           cc_hdr[c]  = cc_hdr[c] - 1'b1;
           cc_data[c] = cc_data[c] - DCRED_W'(t.desc.rx_dcred);
         end
-        if (t.rx_err) t.noret = 1'b1;
+        if (t.rx_err) begin
+          t.noret = 1'b1;
+          if (mode == MODE_RANDOM) begin
+            replay_tlp = t.replay(tlp_ids++);
+          end
+          // A stored copy that was never linked is freed at once.
+          if (t.stored && (t.desc.info.action != ACT_FORWARD || cur_idx == 0)) begin
+            retired_at.push_back(cycle);
+            retired_chunks.push_back(t.chunks);
+          end
+        end
         if (t.stored && t.fail) begin
           t.aborted_exp = 1'b1;
           n_aborted++;
@@ -715,6 +988,23 @@ module tb_tls_credit_bench
         try_retire(t);
       end
     end
+
+    // reset markers
+    // A reset that begins links a marker, unless the last marker is still waiting for port 0.
+    if (PORT != 0) begin
+      if (port_rst && !port_rst_q) begin
+        if (marker_tlp != null && marker_tlp.rel_left != 0) begin
+          n_markers_merged++;
+        end else begin
+          marker_owed = 1'b1;
+          marker_due  = cycle + FREE_LAG;
+        end
+      end
+      if (marker_owed && marker_tlp == null && cycle > marker_due) begin
+        fail_now("reset marker not linked");
+      end
+    end
+    port_rst_q = port_rst;
 
     // flow-control updates
     if (fc_out_valid && !fc_init_ready) fail_now("update before the port is ready");
@@ -804,6 +1094,7 @@ module tb_tls_credit_bench
   function automatic bit may_present_sop(tlp_c t);
     if (first_access) return 1'b1;
     if (mode == MODE_OVERFLOW) return 1'b1;
+    if (mode == MODE_FILL && !fits(t)) fail_now("fill TLP beyond the credits");
     return open_seen && fits(t);
   endfunction
 
@@ -827,11 +1118,19 @@ module tb_tls_credit_bench
         cur_tlp = gen_tlp(CLS_CPL, 0, 1'b0);
         cur_tlp.desc.info.action = ACT_DROP;
         early_return = 1'b0;
+      end else if (mode == MODE_FILL) begin
+        if (fill_q.size() != 0) cur_tlp = fill_q.pop_front();
+      end else if (mode == MODE_RANDOM && replay_tlp != null) begin
+        // The DLL replays a discarded TLP while its copy may still be read.
+        cur_tlp = replay_tlp;
+        replay_tlp = null;
+        n_replays++;
       end else if (mode == MODE_RANDOM || first_access) begin
         cur_tlp = gen_tlp(-1, 1, 1'b1);
       end else if (mode == MODE_SPARE) begin
-        // Every one ends with the RX error flag, so it holds an entry but no credit.
-        cur_tlp = gen_tlp(CLS_P, spare_multi ? 2 : 0, 1'b0);
+        // Every one ends with the RX error flag, so it holds an entry but no credit. Two words
+        // at least, because a one-word TLP with the flag is freed at once.
+        cur_tlp = spare_multi ? fill_tlp(CLS_P, 5, MPS_DW) : fill_tlp(CLS_P, 4, 8);
         cur_tlp.rx_err = 1'b1;
         cur_tlp.fail = 1'b1;
       end else if (mode == MODE_OVERFLOW && overflow_left != 0) begin
@@ -854,7 +1153,7 @@ module tb_tls_credit_bench
     if (cur_idx == 0 && !may_present_sop(cur_tlp)) begin
       return;
     end
-    if (!first_access && pct(20)) begin
+    if (!first_access && mode != MODE_FILL && pct(20)) begin
       return;
     end
     first_access = 1'b0;
@@ -892,7 +1191,8 @@ module tb_tls_credit_bench
         end
         continue;
       end
-      if (aborted[t.entry]) begin
+      // Aborted and consumed entries are released without a read, as the egress does.
+      if (aborted[t.entry] || t.desc.info.action == ACT_CONSUME) begin
         eg_done[e]   = 1'b1;
         eg_rel_at[e] = cycle + 1 + rnd(6);
         continue;
@@ -1009,7 +1309,7 @@ module tb_tls_credit_bench
     int unsigned quiet;
     int unsigned waited;
     int unsigned free_entries;
-    int unsigned free_slots;
+    int unsigned free_chunks;
     mode = MODE_QUIESCE;
     egress_pause = 1'b0;
     quiet = 0;
@@ -1026,7 +1326,8 @@ module tb_tls_credit_bench
                  holds
                  ));
       end
-      if (cur_tlp == null && live_count == 0 && !holds && !fc_pending && open_seen &&
+      if (cur_tlp == null && replay_tlp == null && live_count == 0 && !holds && !fc_pending &&
+          open_seen && !marker_owed &&
           init_seq == NUM_CLASSES) begin
         quiet++;
       end else begin
@@ -1064,16 +1365,20 @@ module tb_tls_credit_bench
     if (aborted != '0) begin
       fail_now($sformatf("%s: aborted flags left on free entries", where));
     end
+    // Leak check on the free lists themselves, against the sizes of the specification.
     free_entries = $countones(u_dut.u_entry_alloc.free_q) + 32'(u_dut.u_entry_alloc.next_valid_q);
-    free_slots   = $countones(u_dut.u_slot_alloc.free_q) + 32'(u_dut.u_slot_alloc.next_valid_q);
-    if (free_entries != ENTRIES || free_slots != SLOTS) begin
+    free_chunks = $countones(u_dut.u_store.u_chunk_alloc.free_q) +
+        32'(u_dut.u_store.u_chunk_alloc.next_valid_q);
+    if (free_entries != TLP_ENTRIES || free_chunks != CHUNKS ||
+        32'(u_dut.u_store.room_q) != CHUNKS || u_dut.u_track.alloc_q != '0) begin
       fail_now($sformatf(
-               "%s: %0d of %0d entries and %0d of %0d slots free",
+               "%s: %0d of %0d entries and %0d (room %0d) of %0d chunks free",
                where,
                free_entries,
-               ENTRIES,
-               free_slots,
-               SLOTS
+               TLP_ENTRIES,
+               free_chunks,
+               u_dut.u_store.room_q,
+               CHUNKS
                ));
     end
     $display("port %0d: idle after %s at cycle %0d, every credit and entry back", PORT, where,
@@ -1112,7 +1417,60 @@ module tb_tls_credit_bench
       @(posedge clk_i);
     end
     mode = MODE_QUIESCE;
-    quiesce_and_check(multi ? "slots exhausted" : "entries exhausted");
+    quiesce_and_check(multi ? "chunks exhausted" : "entries exhausted");
+    mode = MODE_RANDOM;
+  endtask
+
+  // Fill every class to its advertised credits with releases held back. Nothing may stall.
+  task automatic fill_run(int unsigned kind);
+    tlp_c mix[$];
+    int unsigned ovf_before;
+    int unsigned held;
+    int unsigned expected;
+    quiesce_and_check("traffic");
+    egress_pause = 1'b1;
+    ovf_before = n_ovf;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      case (kind)
+        0: worst_mix(c, mix);
+        1: rounding_mix(c, mix);
+        default: digest_mix(c, mix);
+      endcase
+    end
+    expected = 0;
+    foreach (mix[i]) begin
+      expected += mix[i].chunks;
+    end
+    mix.shuffle();
+    fill_q = mix;
+    mode = MODE_FILL;
+    while (fill_q.size() != 0 || cur_tlp != null) begin
+      @(posedge clk_i);
+    end
+    wait_cycles(8);
+    held = chunks_held();
+    if (n_ovf != ovf_before) fail_now("overflow during a fill");
+    if (held != expected) begin
+      fail_now($sformatf("fill holds %0d chunks, %0d sent", held, expected));
+    end
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      if (room_hdr(c) != 0) fail_now($sformatf("fill left class %0d header credits", c));
+    end
+    n_fills++;
+    // A downstream port reset with every header entry in use still links its marker.
+    if (PORT != 0 && kind == 0) begin
+      port_reset(2);
+      wait_cycles(FREE_LAG + 8);
+      if (marker_tlp == null) fail_now("no marker after a reset with the buffer full");
+      // The marker cannot leave while the egress is held, so a second reset adds none.
+      port_reset(1);
+      wait_cycles(FREE_LAG + 8);
+      if (n_markers_merged == 0) fail_now("second reset behind a waiting marker not merged");
+    end
+    $display("port %0d: fill %0d holds %0d of %0d chunks with every header credit used", PORT,
+             kind, held, CHUNKS);
+    mode = MODE_QUIESCE;
+    quiesce_and_check($sformatf("fill %0d", kind));
     mode = MODE_RANDOM;
   endtask
 
@@ -1133,12 +1491,16 @@ module tb_tls_credit_bench
 
   // SEQUENCE
   initial begin
-    adv_hdr[CLS_P] = (PORT == 0) ? CFG.up_ph : CFG.dn_ph;
-    adv_hdr[CLS_NP] = (PORT == 0) ? CFG.up_nph : CFG.dn_nph;
-    adv_hdr[CLS_CPL] = (PORT == 0) ? CFG.up_cplh : CFG.dn_cplh;
-    adv_data[CLS_P] = (PORT == 0) ? CFG.up_pd : CFG.dn_pd;
-    adv_data[CLS_NP] = (PORT == 0) ? CFG.up_npd : CFG.dn_npd;
-    adv_data[CLS_CPL] = (PORT == 0) ? CFG.up_cpld : CFG.dn_cpld;
+    adv_hdr[CLS_P] = SPEC_PH;
+    adv_hdr[CLS_NP] = SPEC_NPH;
+    adv_hdr[CLS_CPL] = SPEC_PH;
+    adv_data[CLS_P] = SPEC_PD;
+    adv_data[CLS_NP] = SPEC_NPD;
+    adv_data[CLS_CPL] = SPEC_PD;
+    if (tls_hdr_entries(CFG, PORT) != ENTRIES) begin
+      $fatal(1, "port %0d: %0d header entries built, %0d specified", PORT,
+             tls_hdr_entries(CFG, PORT), ENTRIES);
+    end
     done_o = 1'b0;
     in_reset = 1'b0;
     cycle = 0;
@@ -1197,6 +1559,12 @@ module tb_tls_credit_bench
       wait_cycles(300);
     end
 
+    fill_run(0);
+    wait_cycles(500);
+    fill_run(1);
+    wait_cycles(500);
+    fill_run(2);
+
     spare_run(1'b1);
     spare_run(1'b0);
 
@@ -1211,14 +1579,15 @@ module tb_tls_credit_bench
     wait_cycles(6000);
     quiesce_and_check("final traffic");
     $display(
-        "port %0d: %0d TLPs (%0d stored, %0d dropped, %0d overflow), %0d reads, %0d holds, %0d aborted, %0d port resets, %0d updates, %0d multi-release cycles, %0d stalls",
-        PORT, n_tlps, n_stored, n_dropped, n_ovf, n_reads, n_holds, n_aborted, n_port_rst,
-        n_fc_out, n_multi_release, n_stalls);
-    if (n_ovf == 0 || n_reads == 0 || n_aborted == 0 || n_multi_release == 0) begin
+        "port %0d: %0d TLPs (%0d stored, %0d dropped, %0d overflow, %0d replays), %0d reads, %0d holds, %0d aborted, %0d port resets, %0d markers (%0d merged), %0d fills, %0d updates, %0d multi-release cycles, %0d stalls",
+        PORT, n_tlps, n_stored, n_dropped, n_ovf, n_replays, n_reads, n_holds, n_aborted,
+        n_port_rst, n_markers, n_markers_merged, n_fills, n_fc_out, n_multi_release, n_stalls);
+    if (n_ovf == 0 || n_reads == 0 || n_aborted == 0 || n_multi_release == 0 || n_replays == 0 ||
+        n_fills != 3) begin
       fail_now("a stimulus class never occurred");
     end
-    if (PORT != 0 && (n_holds == 0 || n_port_rst == 0)) begin
-      fail_now("no holding-register or port-reset case occurred");
+    if (PORT != 0 && (n_holds == 0 || n_port_rst == 0 || n_markers == 0)) begin
+      fail_now("no holding-register, port-reset or marker case occurred");
     end
     done_o = 1'b1;
   end
