@@ -134,10 +134,11 @@ port's full rate on their own, and the header credits cover 1 us of 128-byte
 TLPs. Completions of 64 bytes are limited by the header credits to about 61%
 of the rate at that round trip.
 
-The switch keeps word 0 of a TLP (its first 256 bits) in a header entry and
-the rest in chunks of 64 bytes, so a TLP of ``w`` 256-bit words takes
-``floor(w/2)`` chunks. A port takes the first beat of a TLP only when a header
-entry and that many chunks, counted from the header's Length and TD, are free.
+The switch keeps the first 256 bits of a TLP in a header entry and the rest in
+chunks of 64 bytes, so a TLP of ``d`` dwords (header, data and digest) takes
+``floor(ceil(d/8) / 2)`` chunks. A port takes the first beat of a TLP only when
+a header entry and that many chunks, counted from the header's Length and TD,
+are free.
 The buffer of each port is sized so that every mix of TLPs within the
 advertised credits fits, together with four TLPs discarded for ``rx_err``
 that are still held. ``rx_ready`` is therefore never low at the first beat of
@@ -153,8 +154,9 @@ downstream chunks      236        346        362
 =====================  =========  =========  =========
 
 A discarded TLP holds its entry and chunks until every egress that had
-queued it has let it go. A one-beat TLP that ends with ``rx_err`` is never
-queued and holds nothing.
+queued it has let it go. A TLP of at most eight dwords that ends with
+``rx_err`` is never queued and holds nothing. A downstream port's entries
+include one that only its reset uses.
 
 A TLP that needs more credits than the switch has allocated minus those it
 has received is a receiver overflow. It is dropped and logged as a fatal error

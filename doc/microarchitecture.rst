@@ -146,8 +146,8 @@ taken. A port receives at most one TLP per cycle, so this set drains. In the
 cycle after an entry is picked it returns to the entry free list, and its row
 is read. One cycle later its chunks return to the chunk free list and the
 room, and the credits it holds reach the credit counters in the same cycle.
-An entry is therefore free again three cycles after its last release at the
-earliest.
+An entry is therefore back in its free list three cycles after its last
+release, or later when several entries finish together.
 
 Chunk budget, in chunks of 64 bytes, with ``H`` header and ``D`` data credits
 of a class and ``C = MPS/64`` (``MPS`` is ``TLS_MPS``):

@@ -303,7 +303,7 @@ module tls_credit
   end
 
   tls_qinfo_t marker_info;
-  tls_mask_t marker_mask;
+  tls_mask_t  marker_mask;
 
   always_comb begin
     marker_info = '0;

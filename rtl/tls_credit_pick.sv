@@ -6,7 +6,7 @@ module tls_credit_pick #(
     input  logic             clk_i,
     input  logic             rst_ni,
     input  logic [COUNT-1:0] req_i,
-    input  logic             take_i,  // the pick is used this cycle
+    input  logic             take_i,   // the pick is used this cycle
     output logic             valid_o,
     output logic [IDX_W-1:0] index_o
 );
@@ -19,7 +19,7 @@ module tls_credit_pick #(
 
   logic [IDX_W-1:0] last_q;
   logic [COUNT-1:0] above;
-  logic [WIDE-1:0] wide;
+  logic [ WIDE-1:0] wide;
 
   always_comb begin
     for (int unsigned i = 0; i < COUNT; i++) begin

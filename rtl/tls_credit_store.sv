@@ -162,7 +162,7 @@ module tls_credit_store
   logic [USED_W-1:0] used_now;
   logic [ROOM_W-1:0] room_back;
 
-  assign finish = last_i || abort_i;
+  assign finish   = last_i || abort_i;
   assign need_now = start_i ? start_need_i : cur_need_q;
   assign used_now = (start_i ? '0 : cur_used_q) + USED_W'(chunk_take);
 
@@ -353,8 +353,8 @@ module tls_credit_store
   end
 
   assign wr_active_o = wr_active_q;
-  assign wr_entry_o  = wr_entry_q;
-  assign wr_words_o  = wr_words_q;
+  assign wr_entry_o = wr_entry_q;
+  assign wr_words_o = wr_words_q;
   assign busy_o = hold_valid_q || free_stage_q;
 
   // ASSERTIONS
