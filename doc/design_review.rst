@@ -127,11 +127,12 @@ again before its RTL was written.
     use up the spares and stall posted traffic to other ports             a first word when spares run out. Unlinking an   out); the stall itself
                                                                           unstarted failed tail from its queues is not     is a known issue
                                                                           built
-5   A garbled header that later carries the RX error flag is     serious   none needed: a TLP ending with the flag is taken tb_tls_credit (random
-    logged and returns its credits                                        back out of the received count and is never      errors on dropped
-                                                                          logged, answered or credited                     TLPs), rx_err
-6   A port reset in mid-stream leaves the egress's current TLP   serious   outside the buffer: the egress ends its stream   reset_link_down
-    and its queue held for good                                           and drains its queues on a port reset
+5   A garbled header that later carries the RX error flag is     serious   none needed: a TLP ending with the flag is       tb_tls_credit (random
+    logged and returns its credits                                        taken back out of the received count and is      errors on dropped
+                                                                          never logged, answered or credited               TLPs), rx_err
+6   A port reset in mid-stream leaves the egress's current TLP   serious   none needed: a port reset clears the egress      reset_link_down (not
+    and its queue held for good                                           FIFO, so the stream ends and releases its        aimed at a TLP in
+                                                                          entry, and the queues drain                      mid-stream)
 7   The last word leaves before its abort is seen, and a TLP     minor     none needed: the last word is read only after    tb_tls_credit (long and
     longer than its Length overruns the chunk row                         the entry is finished, and words past the        short TLPs)
                                                                           Length or the row are not written
@@ -140,8 +141,8 @@ again before its RTL was written.
     a one-push free list                                                  of chunks per cycle                              stall)
 9   Entry and chunk index widths are not derived from the        minor     widths from the configuration struct, with an    lint and elaboration of
     sizes                                                                 assertion that they fit the package limits       all five builds
-10  112 completion header credits cover only 61% of 1 us of      minor     not changed: the specification states the limit  none
-    64-byte completions
+10  112 completion header credits cover only 61% of 1 us of      minor     not changed: the specification states the        none
+    64-byte completions                                                   limit
 11  A port reset with every header entry in use has no entry     minor     one header entry per downstream port kept for    tb_tls_credit (port
     for its marker                                                        the marker                                       resets with full buffers)
 ==  ==========================================================  ========  ===============================================  =========================
