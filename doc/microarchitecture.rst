@@ -56,9 +56,12 @@ it completely. ``tls_xbar`` runs its egress stream state and output FIFO on
 buffers, queues, configuration and power management run on ``clk_i``.
 
 The enable of port ``p`` is the OR of receive valid, ``upsize_busy``,
-``ingress_busy``, ``buf_holds``, ``fc_pending``, ``queued``, ``eg_busy`` and
-``port_rst``. A module on a gated clock therefore raises ``busy_o`` whenever
-it holds anything that must move without a new input.
+``ingress_busy``, ``queued``, ``eg_busy``, the 8-cycle drain before a port
+reset, the first cycle of ``port_rst``, and a clear clock gate enable bit.
+``buf_holds`` and ``fc_pending`` stay out of it, because the source buffer
+and the credit logic run on ``clk_i``. A module on a gated clock therefore
+raises ``busy_o`` whenever it holds anything that must move without a new
+input, and a port in reset gets one edge to clear its gated registers.
 
 Main path
 ---------
@@ -252,3 +255,15 @@ upstream link down or hot reset resets the whole switch through the core
 reset. ``eg_hold_o[e]`` is high whenever the link of port e is not in L0 and
 from the cycle a power request is raised until it is refused or the link is
 back in L0. A port reset clears the egress lock of that port.
+
+``tls_pm_ack`` keeps one owes bit per downstream port. The bit is set in the
+cycle port 0's link of a PME_Turn_Off (``info.turn_off``) names the port in
+its egress mask, and cleared when the upstream egress consumes that port's
+PME_TO_Ack or reset marker. A set in the same cycle wins over a clear,
+because the consumed answer is older than the copy. It also counts the reset
+markers each port has linked and not yet had consumed. When a copy is
+linked, the markers then in flight are noted as stale, and consuming a stale
+marker only lowers that count. A PME_Turn_Off that routing dropped for want
+of a live port arrives as a link with ``ACT_DROP`` and an empty mask, and it
+requests a PME_TO_Ack from ``tls_msg`` in the next cycle. Otherwise the
+request follows the cycle the owes bits empty.

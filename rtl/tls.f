@@ -28,5 +28,6 @@ rtl/tls_msg_cpl.sv
 rtl/tls_msg_intx.sv
 rtl/tls_msg.sv
 rtl/tls_pm_port.sv
+rtl/tls_pm_ack.sv
 rtl/tls_pm.sv
 rtl/tls_switch.sv

@@ -377,6 +377,9 @@ module tls_ingress
     desc_d.info.locked = (s2_dw0.tlp_type == TYPE_MEM_LOCKED) && (action == ACT_FORWARD);
     desc_d.info.unlock = s2_is_msg && (s2_dw0.tlp_type[2:0] == MSG_ROUTE_BCAST) &&
         ({s2_dw1.last_be, s2_dw1.first_be} == MSG_UNLOCK);
+    desc_d.info.turn_off = s2_is_msg && (s2_dw0.tlp_type[2:0] == MSG_ROUTE_BCAST) &&
+        ({s2_dw1.last_be, s2_dw1.first_be} == MSG_PME_TURN_OFF) &&
+        ((action == ACT_FORWARD) || ((action == ACT_DROP) && (route_err == ERR_NONE)));
     desc_d.info.marker = 1'b0;
     unique case (action)
       ACT_CPL_GEN: begin

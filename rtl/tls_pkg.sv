@@ -365,6 +365,7 @@ package tls_pkg;
     logic [7:0] msg_code;            // code of a consumed message
     logic locked;                    // MRdLk, locks the egress to its source
     logic unlock;                    // Unlock message, releases that lock
+    logic turn_off;                  // PME_Turn_Off broadcast from port 0, forwarded or dropped
     logic marker;                    // reset marker of a downstream port
   } tls_qinfo_t;
 

@@ -16,6 +16,7 @@ module tls_pm
     output logic           [NUM_PORTS-1:0]      hot_reset_out_o,
     input  tls_pm_policy_t [NUM_PORTS-1:0]      pm_policy_i,
     input  logic           [NUM_PORTS-1:0][1:0] aspm_ctl_i,
+    input  logic           [NUM_PORTS-1:0]      d3hot_i,
     input  logic           [NUM_PORTS-1:0]      sec_bus_reset_i,
     input  logic           [NUM_PORTS-1:0]      rx_valid_i,
     input  logic           [NUM_PORTS-1:0]      upsize_busy_i,
@@ -25,6 +26,9 @@ module tls_pm
     input  logic           [NUM_PORTS-1:0]      queued_i,
     input  logic           [NUM_PORTS-1:0]      eg_busy_i,
     input  logic           [NUM_PORTS-1:0]      eg_wake_i,
+    input  logic                                turn_off_valid_i,
+    input  logic           [NUM_PORTS-1:1]      turn_off_mask_i,
+    input  logic           [NUM_PORTS-1:1]      marker_link_i,
     input  logic                                consume_valid_i,
     input  tls_consume_t                        consume_i,
     output logic                                pme_to_ack_req_o,
@@ -92,24 +96,42 @@ module tls_pm
   logic [NUM_PORTS-1:0] busy_l0s;
   logic [NUM_PORTS-1:0] busy_l1;
   logic [NUM_PORTS-1:0] wake;
+  logic [NUM_PORTS-1:0] resetting;
   logic switch_idle;
   logic dsp_receiving;
 
   assign busy_l0s = queued_i | eg_busy_i | fc_pending_i | eg_wake_i;
   assign busy_l1 = busy_l0s | buf_holds_i | ingress_busy_i | upsize_busy_i | rx_valid_i;
 
+  // A port whose reset has begun but not yet reached its units still has to drain and queue its
+  // reset marker, so the switch is not idle.
+  assign resetting = closing | (port_rst_d & ~port_rst_q);
+
   // Traffic entering any downstream port wakes the upstream link before it is even decoded,
   // because nearly all of it heads upstream.
   assign dsp_receiving = |(rx_valid_i[NUM_PORTS-1:1] | upsize_busy_i[NUM_PORTS-1:1] |
                            ingress_busy_i[NUM_PORTS-1:1]);
-  assign wake = (eg_wake_i | fc_pending_i) | {{(NUM_PORTS - 1) {1'b0}}, dsp_receiving};
-  assign switch_idle = !(|busy_l1);
+  assign wake = (queued_i | eg_wake_i | fc_pending_i) | {{(NUM_PORTS - 1) {1'b0}}, dsp_receiving};
+  assign switch_idle = !(|(busy_l1 | resetting));
 
   // CLOCK ENABLES
+  // Only the upsizer, the ingress pipeline, the egress stream and the downsizer run on the gated
+  // clock. The source buffer and the credit logic run on clk_i, so what they hold keeps no gate
+  // open. A port in reset gets one edge to clear its gated units and then stops.
+  logic [NUM_PORTS-1:0] rst_cleared_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rst_cleared_q <= '0;
+    end else begin
+      rst_cleared_q <= port_rst_q;
+    end
+  end
+
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
-      dp_clk_en_o[p] = rx_valid_i[p] || upsize_busy_i[p] || ingress_busy_i[p] || buf_holds_i[p] ||
-          fc_pending_i[p] || queued_i[p] || eg_busy_i[p] || port_rst_q[p] || eg_wake_i[p] ||
+      dp_clk_en_o[p] = rx_valid_i[p] || upsize_busy_i[p] || ingress_busy_i[p] || queued_i[p] ||
+          eg_busy_i[p] || closing[p] || (port_rst_q[p] && !rst_cleared_q[p]) ||
           !pm_policy_i[p].clock_gate_en;
     end
   end
@@ -119,8 +141,9 @@ module tls_pm
   logic [NUM_PORTS-1:1] asleep;
   logic dsp_all_asleep;
 
-  // A downstream port counts as asleep in L1 or while it is not live.
-  assign dsp_all_asleep = &(asleep[NUM_PORTS-1:1] | ~port_live_o[NUM_PORTS-1:1]);
+  // A downstream port counts as down only while its reset condition holds. One whose link has
+  // just come up is awake, even though the switch still holds it in reset for a cycle.
+  assign dsp_all_asleep = &(asleep[NUM_PORTS-1:1] | port_rst_d[NUM_PORTS-1:1]);
 
   // The upstream L1 timer counts cycles of a fully idle switch, and any downstream port that
   // wakes pulls the upstream port out of L1 with it.
@@ -135,6 +158,7 @@ module tls_pm
       .l1_entry_i  (pm_policy_i[0].l1_entry),
       .hysteresis_i(pm_policy_i[0].hysteresis),
       .aspm_ctl_i  (aspm_ctl_i[0]),
+      .d3hot_i     (d3hot_i[0]),
       .idle_l0s_i  (!busy_l0s[0]),
       .idle_l1_i   (switch_idle),
       .l1_allow_i  (dsp_all_asleep),
@@ -158,6 +182,7 @@ module tls_pm
         .l1_entry_i  (pm_policy_i[p].l1_entry),
         .hysteresis_i(pm_policy_i[p].hysteresis),
         .aspm_ctl_i  (aspm_ctl_i[p]),
+        .d3hot_i     (d3hot_i[p]),
         .idle_l0s_i  (!busy_l0s[p]),
         .idle_l1_i   (!busy_l1[p]),
         .l1_allow_i  (1'b1),
@@ -171,49 +196,26 @@ module tls_pm
   end
 
   // PME_TO_ACK COLLECTION
-  // A reset marker stands for the acknowledgement of a port that was reset before it answered.
-  logic [NUM_PORTS-1:0] acked_q;
-  logic [NUM_PORTS-1:0] ack_in;
-  logic ack_complete;
-  logic pme_to_ack_q;
-
-  always_comb begin
-    ack_in = '0;
-    for (int p = 1; p < NUM_PORTS; p++) begin
-      ack_in[p] = consume_valid_i && (consume_i.src == PORT_W'(p)) &&
-          (consume_i.marker || consume_i.code == MSG_PME_TO_ACK);
-    end
-  end
-
-  assign ack_complete = (&(acked_q[NUM_PORTS-1:1] | ~port_live_o[NUM_PORTS-1:1])) &&
-      (|acked_q[NUM_PORTS-1:1]);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      acked_q <= '0;
-      pme_to_ack_q <= 1'b0;
-    end else begin
-      acked_q <= (ack_complete ? '0 : acked_q) | ack_in;
-      pme_to_ack_q <= ack_complete;
-    end
-  end
-
-  assign pme_to_ack_req_o = pme_to_ack_q;
+  tls_pm_ack #(
+      .CFG(CFG)
+  ) u_ack (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .turn_off_valid_i(turn_off_valid_i),
+      .turn_off_mask_i (turn_off_mask_i),
+      .marker_link_i   (marker_link_i),
+      .consume_valid_i (consume_valid_i),
+      .consume_i       (consume_i),
+      .pme_to_ack_req_o(pme_to_ack_req_o)
+  );
 
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_upstream_never_reset :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !port_rst_o[0] && !acked_q[0]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !port_rst_o[0]);
 
   a_live_not_in_reset :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (port_live_o & port_rst_o) == '0);
-
-  a_ack_single_pulse :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      pme_to_ack_req_o |=> !pme_to_ack_req_o || $past(
-      |ack_in
-  ))
-  else $error("tls_pm: PME_TO_Ack requested twice for one round");
 
   a_consume_source :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -223,7 +225,8 @@ module tls_pm
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_assert
     a_clock_on_while_holding :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        buf_holds_i[p] || queued_i[p] || eg_busy_i[p] || rx_valid_i[p] |-> dp_clk_en_o[p])
+        queued_i[p] || eg_busy_i[p] || rx_valid_i[p] || ingress_busy_i[p] || upsize_busy_i[p]
+        |-> dp_clk_en_o[p])
     else $error("tls_pm: port %0d clock gated while it holds traffic", p);
 
     a_hold_while_requesting :

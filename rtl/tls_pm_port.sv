@@ -14,6 +14,7 @@ module tls_pm_port
     input logic [TIMER_W-1:0] l1_entry_i,
     input logic [TIMER_W-1:0] hysteresis_i,
     input logic [1:0] aspm_ctl_i,  // Link Control ASPM L1, L0s
+    input logic d3hot_i,  // bridge in D3hot, L1 without the ASPM timer
     input logic idle_l0s_i,
     input logic idle_l1_i,
     input logic l1_allow_i,  // coordination beyond this port lets L1 start
@@ -84,8 +85,8 @@ module tls_pm_port
   end
 
   assign l0s_due = aspm_ctl_i[0] && idle_l0s_i && (l0s_count_q >= l0s_entry_i) && (holdoff_q == '0);
-  assign l1_due = aspm_ctl_i[1] && idle_l1_i && l1_allow_i && (l1_count_q >= l1_entry_i) &&
-      (holdoff_q == '0);
+  assign l1_due = idle_l1_i && l1_allow_i && (holdoff_q == '0) &&
+      ((aspm_ctl_i[1] && (l1_count_q >= l1_entry_i)) || d3hot_i);
   assign wake = wake_i || (l1_wake_i && (state_q == ST_L1_REQ || state_q == ST_L1));
   assign link_low = (link_state_i == LINK_L0S) || (link_state_i == LINK_L1);
 

@@ -485,10 +485,20 @@ module tls_switch
 
   // POWER MANAGEMENT
   logic [NUM_PORTS-1:0] sec_bus_reset;
+  logic [NUM_PORTS-1:0] d3hot;
+  logic turn_off_valid;
+  logic [NUM_PORTS-1:1] marker_link;
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_sbr
     assign sec_bus_reset[p] = route[p].sec_bus_reset;
+    assign d3hot[p] = route[p].d3hot;
   end
+
+  for (genvar p = 1; p < NUM_PORTS; p++) begin : g_marker_link
+    assign marker_link[p] = link_valid[p] && link[p].info.marker;
+  end
+
+  assign turn_off_valid = link_valid[0] && link[0].info.turn_off;
 
   tls_pm #(
       .CFG(CFG)
@@ -504,6 +514,7 @@ module tls_switch
       .hot_reset_out_o (hot_reset_out),
       .pm_policy_i     (pm_policy),
       .aspm_ctl_i      (aspm_ctl),
+      .d3hot_i         (d3hot),
       .sec_bus_reset_i (sec_bus_reset),
       .rx_valid_i      (raw_rx_valid),
       .upsize_busy_i   (upsize_busy),
@@ -513,6 +524,9 @@ module tls_switch
       .queued_i        (queued),
       .eg_busy_i       (eg_busy),
       .eg_wake_i       (eg_wake),
+      .turn_off_valid_i(turn_off_valid),
+      .turn_off_mask_i (link[0].egress_mask[NUM_PORTS-1:1]),
+      .marker_link_i   (marker_link),
       .consume_valid_i (consume_valid),
       .consume_i       (consume),
       .pme_to_ack_req_o(pme_to_ack_req),
