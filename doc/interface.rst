@@ -440,35 +440,134 @@ ASPM Control field of its bridge, which resets to disabled. The entry timers,
 the hysteresis and the clock gate enable are in the vendor-specific
 capability.
 
+Idle and entry
+~~~~~~~~~~~~~~
+
 * A port is idle for L0s when nothing is queued or being sent on its egress
   and no credit update is owed. It is idle for L1 when in addition its ingress
   buffer is empty and nothing is being received.
 * After L0s Entry Timer idle cycles the port requests L0s, and after L1 Entry
   Timer idle cycles it requests L1. A refused request is retried after
-  Hysteresis cycles.
-* Port 0 requests L1 only when the upstream L1 timer has run out counting
-  from the cycle the whole switch went idle, and every downstream port is in
-  L1 or down. With the reset timer values and a partner that accepts within 4
-  cycles, port 0 requests L1 within 32 cycles of the switch going idle.
+  Hysteresis cycles, and neither state is requested in between.
+* A port in L0s whose L1 timer runs out leaves L0s and then requests L1,
+  because L1 is entered from L0.
+* A bridge in D3hot lets its port request L1 as soon as the port is idle for
+  L1, without the L1 timer and whatever its ASPM Control field holds. Port 0
+  still waits for the downstream ports as below.
+
+Upstream L1
+~~~~~~~~~~~
+
+The switch is idle when every port is idle for L1 and no downstream port is
+between the appearance of a reset condition and the end of its drain (8
+cycles). Port 0 requests L1 only when the upstream L1 timer has run out
+counting from the cycle the switch went idle, and every downstream port is in
+L1 or down. A downstream port is in L1 when its link shows L1 after an
+accepted request, and it is down only while its link is down, its bridge's
+Secondary Bus Reset is set or its link is in hot reset. A port whose link has
+just come up counts as awake, even before the switch takes it out of reset.
+
+With the reset timer values and a partner that accepts within 4 cycles, port
+0 requests L1 within 32 cycles of the switch going idle. This holds also when
+the last TLP had to wake a downstream port.
+
+Wake and exit
+~~~~~~~~~~~~~
+
 * A TLP for a port in L0s or L1, or a credit update owed by it, makes the
   port assert ``pm_exit`` within 12 cycles of the cycle the TLP's first 256
   bits have entered the switch (the exit bound). Routing needs those bits,
-  which at a downstream port take two beats. Traffic entering a downstream port also wakes
-  port 0. The TLP is held, never dropped. A
+  which at a downstream port take two beats. The TLP is held, never dropped.
+* Traffic entering a downstream port wakes port 0 before it is routed. A
   downstream port leaving L1 also wakes port 0.
-* A TLP that arrives while a request is outstanding is held. If the partner
-  accepts, the port enters the state and then leaves it at once.
-* PME_Turn_Off from port 0 is broadcast to every live downstream port. Each
-  such port owes a PME_TO_Ack from the cycle its copy is queued. When every
-  port that owes one has returned it, or has been reset in its place, the
-  switch sends one PME_TO_Ack from port 0. With no live downstream port it
-  sends it at once.
-* PM_PME from a downstream port is forwarded to port 0 and wakes that link.
-* A bridge in D3hot passes only configuration requests and messages, and its
-  link may enter L1 without the ASPM timers.
+* While a request is outstanding the port holds its egress and keeps
+  ``pm_req`` up until the partner answers. If the partner accepts and a TLP
+  has arrived meanwhile, the port enters the state and asserts ``pm_exit`` at
+  once. If the partner refuses, the TLP leaves in L0.
+* After ``pm_accept`` the link may show L0 for some cycles before it shows the
+  low state. The switch does not take that L0 as the end of an exit.
+
+PME_Turn_Off and PME_TO_Ack
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+PME_Turn_Off from port 0 is broadcast to every live downstream port, behind
+the posted requests of port 0 to that port. A port owes a PME_TO_Ack from the
+cycle its copy is queued. A port answers in one of two ways:
+
+* its PME_TO_Ack is taken at port 0, in order behind its earlier posted
+  requests to port 0, including any PM_PME;
+* it is reset after it began to owe, and the reset takes effect in the same
+  order. A reset that began before its copy was queued answers nothing, even
+  if its effect reaches port 0 after the copy was queued.
+
+When every port that owes has answered, the switch sends one PME_TO_Ack from
+port 0. Every PM_PME a port sent before its answer therefore reaches port 0
+before that PME_TO_Ack. With no live downstream port the switch sends the
+PME_TO_Ack at once.
+
+* A PME_TO_Ack from a port that owes none, and a reset of a port while no
+  PME_Turn_Off is outstanding, are dropped without effect.
+* A port that comes up after the PME_Turn_Off was queued owes nothing.
+* A PME_Turn_Off that arrives while an earlier one is still being collected
+  adds its ports to the same collection, so one PME_TO_Ack answers both.
+* A PME_Turn_Off discarded with ``rx_err`` may already have been queued. Its
+  replay is queued again, and the ports owe one answer.
+
+PM_PME and D3hot
+~~~~~~~~~~~~~~~~
+
+PM_PME from a downstream port is forwarded to port 0 and wakes that link. A
+bridge in D3hot passes only configuration requests and messages.
+
+Clock enables
+~~~~~~~~~~~~~
 
 Each port's datapath has a clock enable that is off whenever the port holds
-nothing. For measurement it is visible in the top as ``dp_clk_en[p]``.
+nothing. For measurement it is visible in the top as ``dp_clk_en[p]``. It is
+on while the port receives, while its upsizer or ingress pipeline holds a
+word, while a TLP is queued for its egress or being sent, during the drain of
+a port reset and its first cycle in reset, and while the bridge's clock gate
+enable bit is clear. A credit update owed or TLPs held in the source buffer
+do not keep it on.
+
+Model
+~~~~~
+
+The Murphi model of L1 coordination, run by ``make model``, checks these
+rules at the level of handshake messages with port 0 and two downstream
+ports. It checks that a port holding work in L1 asserts ``pm_exit`` within two
+cycles, that nothing is lost, that port 0 requests L1 only when both
+downstream links are in L1 or down and nothing is queued or owed, that
+exactly one PME_TO_Ack follows each PME_Turn_Off and only after every port
+that owed has answered, with every PM_PME sent before the answer ahead of
+it, that an answer never reaches a port that has no request up, and that
+from every state the switch can drain and reach L1.
+
+Against the earlier logic the model found five faults, which the rules above
+close:
+
+* a downstream port whose link had just come up counted as down for upstream
+  L1;
+* a downstream port whose link had just gone down counted as down at once,
+  so port 0 requested L1 while the port's reset marker was about to be
+  queued;
+* a reset marker with no PME_Turn_Off outstanding counted as an
+  acknowledgement;
+* a reset marker queued before the PME_Turn_Off stood in for a later answer;
+* the collection waited only for live ports, so a port reset after it began
+  to owe let the PME_TO_Ack pass its queued PM_PME.
+
+The model leaves out the following, which the top-level tests cover:
+
+* cycle timing, so the exit bound is checked as two cycles from the first
+  cycle that sees the work, not as 12 cycles, and the 32-cycle upstream
+  bound is not checked;
+* L0s, and the entry timers of the downstream ports, which run out at their
+  first idle cycle;
+* credits, TLP data, and traffic beyond one TLP from the root to port 1
+  followed by one PME_Turn_Off, one PM_PME from a downstream port and one
+  downstream link failure;
+* Secondary Bus Reset, hot reset, D3hot and a reset of the whole switch.
 
 Resets
 ------

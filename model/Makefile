@@ -1,9 +1,10 @@
 # Murphi models, checked with rumur outside continuous integration.
 
 BUILD  ?= build
-MODELS := order_msg order_pipe
+MODELS := order_msg order_pipe l1_coord
 RUMUR_FLAGS_order_msg  :=
 RUMUR_FLAGS_order_pipe := --deadlock-detection off
+RUMUR_FLAGS_l1_coord   := --deadlock-detection off --threads 2
 
 .PHONY: all $(MODELS)
 
