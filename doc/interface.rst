@@ -507,7 +507,9 @@ PME_TO_Ack at once.
 
 * A PME_TO_Ack from a port that owes none, and a reset of a port while no
   PME_Turn_Off is outstanding, are dropped without effect.
-* A port that comes up after the PME_Turn_Off was queued owes nothing.
+* A port that comes up after the PME_Turn_Off was queued owes nothing. Nor
+  does a port whose reset began between the routing of the PME_Turn_Off and
+  the queuing of its copy, because that copy is dropped unsent.
 * A PME_Turn_Off that arrives while an earlier one is still being collected
   adds its ports to the same collection, so one PME_TO_Ack answers both.
 * A PME_Turn_Off discarded with ``rx_err`` may already have been queued. Its

@@ -258,7 +258,7 @@ back in L0. A port reset clears the egress lock of that port.
 
 ``tls_pm_ack`` keeps one owes bit per downstream port. The bit is set in the
 cycle port 0's link of a PME_Turn_Off (``info.turn_off``) names the port in
-its egress mask, and cleared when the upstream egress consumes that port's
+its egress mask while the port is live, and cleared when the upstream egress consumes that port's
 PME_TO_Ack or reset marker. A set in the same cycle wins over a clear,
 because the consumed answer is older than the copy. It also counts the reset
 markers each port has linked and not yet had consumed. When a copy is

@@ -196,13 +196,20 @@ module tls_pm
   end
 
   // PME_TO_ACK COLLECTION
+  // A copy may be linked a few cycles after routing saw its port live. A port that is no longer
+  // live at the link drops the copy unsent, and its reset marker may already be queued, so it
+  // owes nothing.
+  logic [NUM_PORTS-1:1] turn_off_owed;
+
+  assign turn_off_owed = turn_off_mask_i & port_live_o[NUM_PORTS-1:1];
+
   tls_pm_ack #(
       .CFG(CFG)
   ) u_ack (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .turn_off_valid_i(turn_off_valid_i),
-      .turn_off_mask_i (turn_off_mask_i),
+      .turn_off_mask_i (turn_off_owed),
       .marker_link_i   (marker_link_i),
       .consume_valid_i (consume_valid_i),
       .consume_i       (consume_i),
