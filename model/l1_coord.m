@@ -1,11 +1,11 @@
 -- Link power coordination of the upstream port and two downstream ports, at
 -- the level of handshake messages and queued TLPs. The rule "clock" is one
 -- switch cycle, in which every port machine steps as the RTL does, with L0s
--- left out. Link
--- partners, the root, the devices and the egress streams act between clocks,
--- so every order of their events within a cycle is explored. A run ends when
--- the budgets below are spent, so deadlock detection is off and progress is
--- checked by the liveness properties at the end.
+-- left out. Link partners, the root, the devices and the egress streams act
+-- between clocks, so every order of their events within a cycle is explored.
+-- A message that its receiver does not expect in its state is an error. A
+-- run ends when the budgets below are spent, so deadlock detection is off and
+-- progress is checked by the liveness properties at the end.
 
 const
   NDSP: 2;           -- downstream ports
