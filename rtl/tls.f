@@ -1,5 +1,7 @@
 rtl/tls_pkg.sv
+rtl/lib/tls_ram_1p_asap7.sv
 rtl/lib/tls_ram_1p.sv
+rtl/lib/tls_regfile_1r1w_asap7.sv
 rtl/lib/tls_regfile_1r1w.sv
 rtl/lib/tls_fifo.sv
 rtl/lib/tls_clock_gate.sv

@@ -1,0 +1,7 @@
+rtl/lib/asap7/ICGx1_ASAP7_75t_R.sv
+rtl/lib/asap7/fakeram7_256x256.sv
+rtl/lib/asap7/fakeram7_64x256.sv
+rtl/lib/asap7/fakeram_256x128.sv
+rtl/lib/asap7/fakeregfile_128x64.sv
+rtl/lib/asap7/fakeregfile_32x46.sv
+rtl/lib/asap7/fakeregfile_64x64.sv
