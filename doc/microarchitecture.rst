@@ -252,3 +252,101 @@ upstream link down or hot reset resets the whole switch through the core
 reset. ``eg_hold_o[e]`` is high whenever the link of port e is not in L0 and
 from the cycle a power request is raised until it is refused or the link is
 back in L0. A port reset clears the egress lock of that port.
+
+Memories
+--------
+
+Every array sits behind one of two wrappers in ``rtl/lib``: ``tls_ram_1p``
+(one port) and ``tls_regfile_1r1w`` (one write and one read port). Read data
+is registered and valid in the cycle after the read, and nothing else may be
+assumed of it. A register-file read of the address written in the same cycle
+returns the old contents.
+
+Arrays of 4,096 bits or less are built from flops. When ``TLS_ASAP7`` is
+defined, as in ``make synth``, larger arrays are tiled from the PDK's fake
+macros, and the clock gate wrapper becomes the ICGx1 cell with ``test_en_i``
+on its scan enable:
+
+======================  ========  =======
+Macro                   Ports     Bits
+======================  ========  =======
+fakeram7_256x256        1RW       256x256
+fakeram7_64x256         1RW       64x256
+fakeram_256x128         1RW       256x128
+fakeregfile_128x64      1R1W      128x64
+fakeregfile_64x64       1R1W      64x64
+fakeregfile_32x46       1R1W      32x46
+======================  ========  =======
+
+At elaboration a wrapper chooses, among full rows of one macro and at most one
+shallower tail row, the tiling with the least macro area (LEF footprint).
+Columns split the width, and the unused top bits of the last column are
+written as zero. The row is the address above the main macro's address bits,
+and a row index registered at the read steers the read data. Write masks are
+held at all ones.
+
+The default build maps its arrays as follows:
+
+======================================  ============  =================================
+Array                                   Depth x bits  Macros
+======================================  ============  =================================
+payload banks, port 0 (two)             256 x 256     1 fakeram7_256x256 each
+payload banks, ports 1 to 4 (two)       128 x 256     1 fakeram7_256x256 each
+header store, port 0                    76 x 256      4 fakeregfile_128x64 side by side
+header store, ports 1 to 4              36 x 256      4 fakeregfile_64x64 side by side
+next pointers of source 0, each egress  76 x 68       2 fakeregfile_128x64 side by side
+next pointers of sources 1 to 4         36 x 66       flops
+======================================  ============  =================================
+
+This is 40 macros in all: 10 fakeram7_256x256, 14 fakeregfile_128x64 and 16
+fakeregfile_64x64. The simulation models of the macros and of the
+gate cell are in ``rtl/lib/asap7`` and listed in ``rtl/lib/asap7/models.f``.
+A Verilator build with ``+define+TLS_ASAP7`` and that list runs the macro
+path. The wrapper testbench (``dv/unit/tls_ram``) checks both paths against
+its own memory model over shapes of the source buffer and some odd ones.
+
+Synthesis
+---------
+
+``make synth`` synthesizes the default build (four downstream ports,
+256-byte payload) for ASAP7 and times it at 533 MHz before placement. It is
+outside continuous integration and runs three steps:
+
+1. The wrapper testbench on the macro path.
+2. The synthesis step of OpenROAD-flow-scripts in ``$FLOW_HOME`` with
+   ``syn/config.mk`` (slang front end, ``-noabc``, the macros as additional
+   LEF and Liberty files, corners WC and BC) and ``syn/constraint.sdc``. Its
+   work folder is ``build/synth``. A later layout run reuses both files.
+3. OpenSTA with ``syn/sta.tcl`` on the netlist: setup at the slow corner (WC)
+   and hold at the fast corner (BC), with ideal clocks and no wire load.
+
+============================  ==============================================
+Constraint                    Value
+============================  ==============================================
+clock ``clk_i``               1875 ps
+input delay, max and min      562.5 ps and 93.75 ps (30 and 5 percent)
+output delay, max and min     562.5 ps and 0 ps
+``rst_ni`` paths              false, it only reaches the reset synchronizers
+============================  ==============================================
+
+Recovery and removal checks are switched off in this run, because the reset
+nets have no buffer tree until placement. Every data pin is timed. The fake
+macros have one timing corner, which is used at both.
+
+The target prints the cell count, the macro count and the worst setup and
+hold slack. It fails when the wrapper testbench fails, when synthesis or
+timing stops, and when the cell count, a macro, the slack figures or the path
+table are missing. Negative slack is reported, not failed on. The reports are
+in ``build/synth/timing``:
+
+=======================  ================================================
+File                     Contents
+=======================  ================================================
+``summary.txt``          worst and total negative slack, setup and hold
+``setup_paths_wc.tsv``   worst 300 setup endpoints of each path group
+                         (input, output, core) with slack and logic levels
+``unit_slack_wc.tsv``    worst setup endpoint of each unit
+``hold_paths_bc.tsv``    50 worst hold endpoints
+``setup_detail_wc.txt``  full reports of the 20 worst setup paths
+``check_setup.txt``      unclocked, unconstrained and looped pins
+=======================  ================================================
