@@ -499,7 +499,8 @@ A port reset has these effects:
   are still forwarded.
 * A TLP the port was transmitting is abandoned, and the DLL discards it.
 * TLPs queued for the port are dropped. A non-posted request among them gets
-  a UR completion from the switch.
+  a UR completion from the switch. A TLP counts as queued until the DLL has
+  taken its first beat.
 * The partner's credits are forgotten, and the port waits for new InitFC
   values.
 * The port's INTx wires are released, and a PME_TO_Ack it owes counts as
@@ -543,6 +544,10 @@ a TLP for a port and that port's reset     the reset outcome above for a TLP
                                            8 or more cycles after the reset
                                            condition; an earlier one may be
                                            forwarded or ended at ingress
+a configuration write that starts a port   free order at port 0
+reset and the UR completions of the
+requests that reset drops, against that
+write's own completion
 PME_Turn_Off and earlier posted writes     writes first
 to one port
 a PM_PME and PME_TO_Ack from one port      the PM_PME reaches port 0 first

@@ -180,6 +180,10 @@ Eligibility, per source and egress:
   must wait for.
 * ``ACT_CPL_GEN`` entries sit in the Cpl list of the egress equal to their
   source and ``ACT_CONSUME`` entries in the P list of egress 0.
+* A relinked entry (below) is appended to the Cpl list of its own source at
+  the egress equal to that source, and waits for no P. That list takes one
+  append per cycle, so ``relink_ready_o`` is low while the source links an
+  entry to the same egress in that cycle.
 
 The posted counters are modular, and an NP or Cpl that waits behind a blocked
 head while a long posted stream passes would see its stamp wrap. Each NP and
@@ -214,11 +218,52 @@ instead (four dwords with data, three without).
 * When ``eg_hold_i[e]`` is high no new TLP starts at egress e, and
   ``eg_wake_o[e]`` is high while an eligible head waits there.
 * When ``eg_drain_i[e]`` is high the egress pops P and Cpl heads and releases
-  them without credits or transmission. NP heads are released the same way.
+  them without credits or transmission. An NP head, or an NP granted but not
+  yet started, is relinked instead (below).
 * An ``MRdLk`` granted from source 0 locks egress e to source 0 until an
   Unlock message from source 0 passes it.
 * At egress 0 an ``ACT_CONSUME`` head is popped, shown on ``consume_o`` for
   one cycle, and released.
+
+The round-robin pick is one module, ``tls_xbar_rr``, used by the egress
+arbiters, the read schedulers and the relink and proxy-release arbiters. It
+grants the lowest request above the last pick, else the lowest request.
+
+Requests cut off by a port reset
+--------------------------------
+
+A non-posted request that egress e drops while draining gets a UR completion
+built by the switch, sent on the port the request came from. We do this
+without new storage, by reusing the request's header entry:
+
+1. Egress e does not release the entry. It loads ``(src, entry)`` into its
+   relink register, one at a time.
+2. A relink arbiter per source picks one egress (round robin) and appends
+   the entry to the Cpl list of source ``src`` at egress ``src``, with the
+   ``tls_qinfo_t`` of a switch-built UR: ``ACT_CPL_GEN``, class Cpl, no data
+   credits, three dwords, status UR, ``relinked`` set and ``owner`` = e.
+3. Egress ``src`` serves it like any ``ACT_CPL_GEN`` head: Cpl credits,
+   word 0 read from the header store, completion from ``tls_msg``. Word 0 is
+   read only once the entry is completely written, and an entry that ends
+   aborted (the request will be replayed) is dropped with its credits
+   refunded.
+4. When it ends, egress ``src`` loads ``(src, entry)`` and ``owner`` into
+   its proxy register. The release goes out on egress e's release port in a
+   cycle where e releases nothing of its own, and e starts nothing new while
+   a proxy release for it waits. The source buffer then frees the entry and
+   returns the request's credits as usual.
+
+A request whose first beat has not left the port when the reset comes was
+never seen by the link partner, so it counts as queued. A downstream egress
+therefore holds back the release of every non-posted request whose last word
+has been read but whose first beat is still in the read stages, the output
+FIFO or the downsizer. Its first word carries a mark through those stages,
+the downsizer pulses ``mark_sent_o`` when that word's first beat is taken,
+and the held entry is released then. Pulses come in read order, so each one
+belongs to the oldest held entry, or to the request being read when none is
+held. Once the egress drains, held entries are relinked one per cycle, and a
+request being read whose first beat has not left is relinked as well instead
+of ending poisoned. At most ``out_fifo_words + 2`` entries are held.
 
 Configuration access
 --------------------

@@ -10,6 +10,10 @@ module tls_order
     input  logic                                        rst_ni,
     input  logic       [NUM_PORTS-1:0]                  link_valid_i,
     input  tls_link_t  [NUM_PORTS-1:0]                  link_i,
+    input  logic                                        relink_valid_i,   // UR of a reset egress
+    input  tls_entry_t                                  relink_entry_i,
+    input  tls_qinfo_t                                  relink_info_i,
+    output logic                                        relink_ready_o,
     output logic       [NUM_PORTS-1:0][NUM_CLASSES-1:0] head_valid_o,
     output logic       [NUM_PORTS-1:0][NUM_CLASSES-1:0] head_eligible_o,
     output tls_entry_t [NUM_PORTS-1:0][NUM_CLASSES-1:0] head_entry_o,
@@ -23,10 +27,16 @@ module tls_order
   // SOURCES
   logic [NUM_PORTS-1:0] source_link;
   logic [NUM_PORTS-1:0] source_pop;
+  logic [NUM_PORTS-1:0] source_relink;
+
+  // A relinked request belongs to the source equal to this egress. That list takes one link a
+  // cycle, so the relink waits while the source links here itself.
+  assign relink_ready_o = !source_link[PORT];
 
   for (genvar s = 0; s < NUM_PORTS; s++) begin : g_source
     assign source_link[s] = link_valid_i[s] && link_i[s].egress_mask[PORT];
-    assign source_pop[s]  = pop_valid_i && (pop_src_i == tls_port_t'(s));
+    assign source_pop[s] = pop_valid_i && (pop_src_i == tls_port_t'(s));
+    assign source_relink[s] = (s == PORT) && relink_valid_i && relink_ready_o;
 
     tls_order_source #(
         .CFG(CFG),
@@ -36,6 +46,9 @@ module tls_order
         .rst_ni         (rst_ni),
         .link_valid_i   (source_link[s]),
         .link_i         (link_i[s]),
+        .relink_valid_i (source_relink[s]),
+        .relink_entry_i (relink_entry_i),
+        .relink_info_i  (relink_info_i),
         .pop_valid_i    (source_pop[s]),
         .pop_cls_i      (pop_cls_i),
         .head_valid_o   (head_valid_o[s]),
@@ -63,6 +76,12 @@ module tls_order
   a_eligible_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (head_eligible_o & ~head_valid_o) == '0)
   else $error("tls_order %0d: eligible head that is not valid", PORT);
+
+  a_relink_info :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      relink_valid_i |-> relink_info_i.relinked && (relink_info_i.cls == CLS_CPL)
+      && (relink_info_i.action == ACT_CPL_GEN) && (32'(relink_info_i.owner) != PORT))
+  else $error("tls_order %0d: relink that is not a UR owed by another egress", PORT);
 
   a_queued :
   assert property (@(posedge clk_i) disable iff (!rst_ni) queued_o == (head_valid_o != '0))

@@ -9,6 +9,9 @@ module tls_order_source
     input  logic                         rst_ni,
     input  logic                         link_valid_i,     // link of this source for this egress
     input  tls_link_t                    link_i,
+    input  logic                         relink_valid_i,   // UR owed for a request of this source
+    input  tls_entry_t                   relink_entry_i,
+    input  tls_qinfo_t                   relink_info_i,
     input  logic                         pop_valid_i,      // pop addressed to this source
     input  tls_class_e                   pop_cls_i,
     output logic       [NUM_CLASSES-1:0] head_valid_o,
@@ -103,6 +106,21 @@ module tls_order_source
     end
   end
 
+  // A relinked UR answers a request that was never sent, so it waits for nothing.
+  node_t relink_node;
+  node_t take_node;
+  logic  take_valid;
+
+  always_comb begin
+    relink_node.entry  = index_t'(relink_entry_i);
+    relink_node.info   = relink_info_i;
+    relink_node.fenced = 1'b0;
+    relink_node.stamp  = '0;
+  end
+
+  assign take_valid = link_valid_i || relink_valid_i;
+  assign take_node  = relink_valid_i ? relink_node : link_node;
+
   // QUEUES
   logic   [NUM_CLASSES-1:0] list_link;
   logic   [NUM_CLASSES-1:0] list_pop;
@@ -117,7 +135,7 @@ module tls_order_source
   node_t                    fetch_node;
 
   for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_list
-    assign list_link[c]  = link_valid_i && (link_i.info.cls == tls_class_e'(c));
+    assign list_link[c]  = take_valid && (take_node.info.cls == tls_class_e'(c));
     assign list_pop[c]   = pop_valid_i && (pop_cls_i == tls_class_e'(c));
     assign list_fetch[c] = fetch_valid_q && (fetch_cls_q == CLASS_W'(c));
 
@@ -130,7 +148,7 @@ module tls_order_source
         .clk_i          (clk_i),
         .rst_ni         (rst_ni),
         .link_valid_i   (list_link[c]),
-        .link_node_i    (link_node),
+        .link_node_i    (take_node),
         .pop_i          (list_pop[c]),
         .fetch_valid_i  (list_fetch[c]),
         .fetch_node_i   (fetch_node),
@@ -183,7 +201,7 @@ module tls_order_source
       .clk_i  (clk_i),
       .we_i   (store_we),
       .waddr_i(store_waddr),
-      .wdata_i(link_node),
+      .wdata_i(take_node),
       .re_i   (store_re),
       .raddr_i(store_raddr),
       .rdata_o(store_rdata)
@@ -214,6 +232,18 @@ module tls_order_source
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       link_valid_i |-> 32'(link_i.entry) < DEPTH)
   else $error("tls_order_source %0d: entry %0d beyond the header store", SRC, link_i.entry);
+
+  a_relink_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(link_valid_i && relink_valid_i))
+  else $error("tls_order_source %0d: link and relink in one cycle", SRC);
+
+  a_relink_entry :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      relink_valid_i |-> 32'(relink_entry_i) < DEPTH)
+  else
+    $error(
+        "tls_order_source %0d: relink of entry %0d beyond the header store", SRC, relink_entry_i
+    );
 
   a_link_class :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -366,6 +366,8 @@ package tls_pkg;
     logic locked;                    // MRdLk, locks the egress to its source
     logic unlock;                    // Unlock message, releases that lock
     logic marker;                    // reset marker of a downstream port
+    logic relinked;                  // NP dropped by a port reset, now its own UR completion
+    tls_port_t owner;                // egress whose release a relinked entry still holds
   } tls_qinfo_t;
 
   // Decode result, presented with word 0 of a TLP

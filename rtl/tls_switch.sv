@@ -77,6 +77,8 @@ module tls_switch
   logic        [NUM_PORTS-1:0]              upsize_busy;
   logic        [NUM_PORTS-1:0]              ingress_busy;
   logic        [NUM_PORTS-1:0]              raw_rx_valid;
+  logic        [NUM_PORTS-1:0]              tx_mark;
+  logic        [NUM_PORTS-1:0]              tx_mark_sent;
 
   // A port takes no receive beat and offers no credit value before it can advertise credits,
   // which also keeps it closed after a port reset until its old entries have left.
@@ -98,6 +100,7 @@ module tls_switch
       };
   assign upsize_busy[0] = 1'b0;
   assign tx_ready[0] = up_req_i.tx_ready && edge_open[0];
+  assign tx_mark_sent[0] = 1'b0;  // port 0 holds back no request
   assign fc_in_valid[0] = up_req_i.fc_in_valid;
   assign fc_in_init[0] = up_req_i.fc_in_init;
   assign fc_in_type[0] = up_req_i.fc_in_type;
@@ -167,6 +170,8 @@ module tls_switch
         .in_valid_i    (tx_valid[P]),
         .in_ready_o    (tx_ready[P]),
         .in_beat_i     (tx_beat[P]),
+        .in_mark_i     (tx_mark[P]),
+        .mark_sent_o   (tx_mark_sent[P]),
         .out_valid_o   (dn_tx_valid),
         .out_ready_i   (dn_req_i[d].tx_ready && edge_open[P]),
         .out_sop_o     (dn_tx_sop),
@@ -380,6 +385,10 @@ module tls_switch
   tls_port_t [NUM_PORTS-1:0] pop_src;
   tls_class_e [NUM_PORTS-1:0] pop_cls;
   logic [NUM_PORTS-1:0] queued;
+  logic [NUM_PORTS-1:0] relink_valid;
+  tls_entry_t [NUM_PORTS-1:0] relink_entry;
+  tls_qinfo_t [NUM_PORTS-1:0] relink_info;
+  logic [NUM_PORTS-1:0] relink_ready;
 
   for (genvar e = 0; e < NUM_PORTS; e++) begin : g_order
     tls_order #(
@@ -390,6 +399,10 @@ module tls_switch
         .rst_ni         (core_rst_n),
         .link_valid_i   (link_valid),
         .link_i         (link),
+        .relink_valid_i (relink_valid[e]),
+        .relink_entry_i (relink_entry[e]),
+        .relink_info_i  (relink_info[e]),
+        .relink_ready_o (relink_ready[e]),
         .head_valid_o   (head_valid[e]),
         .head_eligible_o(head_eligible[e]),
         .head_entry_o   (head_entry[e]),
@@ -438,6 +451,10 @@ module tls_switch
       .aborted_i         (aborted),
       .rel_valid_o       (rel_valid),
       .rel_o             (rel),
+      .relink_valid_o    (relink_valid),
+      .relink_entry_o    (relink_entry),
+      .relink_info_o     (relink_info),
+      .relink_ready_i    (relink_ready),
       .eg_avail_i        (eg_avail),
       .eg_consume_valid_o(eg_consume_valid),
       .eg_consume_o      (eg_consume),
@@ -458,6 +475,8 @@ module tls_switch
       .tx_valid_o        (tx_valid),
       .tx_ready_i        (tx_ready),
       .tx_beat_o         (tx_beat),
+      .tx_mark_o         (tx_mark),
+      .tx_mark_sent_i    (tx_mark_sent),
       .eg_busy_o         (eg_busy)
   );
 

@@ -28,6 +28,10 @@ module tls_xbar
     input tls_entry_map_t [NUM_PORTS-1:0] aborted_i,
     output logic [NUM_PORTS-1:0] rel_valid_o,  // per egress
     output tls_release_t [NUM_PORTS-1:0] rel_o,
+    output logic [NUM_PORTS-1:0] relink_valid_o,  // per source, into the queues of its own egress
+    output tls_entry_t [NUM_PORTS-1:0] relink_entry_o,
+    output tls_qinfo_t [NUM_PORTS-1:0] relink_info_o,
+    input logic [NUM_PORTS-1:0] relink_ready_i,
     input tls_credit_avail_t [NUM_PORTS-1:0][NUM_CLASSES-1:0] eg_avail_i,
     output logic [NUM_PORTS-1:0] eg_consume_valid_o,
     output tls_credit_use_t [NUM_PORTS-1:0] eg_consume_o,
@@ -48,8 +52,13 @@ module tls_xbar
     output logic [NUM_PORTS-1:0] tx_valid_o,
     input logic [NUM_PORTS-1:0] tx_ready_i,
     output tls_beat_t [NUM_PORTS-1:0] tx_beat_o,  // err carries the poison flag
+    output logic [NUM_PORTS-1:0] tx_mark_o,  // first word of a non-posted request held back
+    input logic [NUM_PORTS-1:0] tx_mark_sent_i,
     output logic [NUM_PORTS-1:0] eg_busy_o
 );
+
+  localparam int unsigned IDX_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
+  localparam logic [UP_DWC_W-1:0] CPL_HDR_DW = UP_DWC_W'(3);
 
   // ARBITERS AND EGRESS STREAMS
   logic         [NUM_PORTS-1:0]                start_valid;
@@ -71,6 +80,18 @@ module tls_xbar
   logic         [NUM_PORTS-1:0]                arb_busy;
   logic         [NUM_PORTS-1:0]                stream_busy;
   logic         [NUM_PORTS-1:0][NUM_PORTS-1:0] sched_gnt;  // [source][egress]
+  logic         [NUM_PORTS-1:0]                own_rel_valid;
+  tls_release_t [NUM_PORTS-1:0]                own_rel;
+  logic         [NUM_PORTS-1:0]                relink_valid;
+  tls_release_t [NUM_PORTS-1:0]                relink;
+  logic         [NUM_PORTS-1:0]                relink_gnt;
+  logic         [NUM_PORTS-1:0][NUM_PORTS-1:0] relink_pick;  // [source][egress]
+  logic         [NUM_PORTS-1:0]                proxy_valid;
+  tls_release_t [NUM_PORTS-1:0]                proxy;
+  tls_port_t    [NUM_PORTS-1:0]                proxy_owner;
+  logic         [NUM_PORTS-1:0]                proxy_gnt;
+  logic         [NUM_PORTS-1:0][NUM_PORTS-1:0] proxy_pick;  // [owner][egress]
+  logic         [NUM_PORTS-1:0]                proxy_wait;  // per owner
 
   for (genvar e = 0; e < NUM_PORTS; e++) begin : g_egress
     logic clear;
@@ -91,6 +112,7 @@ module tls_xbar
         .weight_i       (arb_weight_i[e]),
         .hold_i         (eg_hold_i[e]),
         .drain_i        (eg_drain_i[e]),
+        .pause_i        (proxy_wait[e]),
         .msg_valid_i    (msg_valid_i && (e == 0)),
         .msg_ready_o    (msg_ready[e]),
         .cur_valid_i    (cur_valid[e]),
@@ -139,8 +161,15 @@ module tls_xbar
         .wr_entry_i     (wr_entry_i),
         .wr_words_i     (wr_words_i),
         .aborted_i      (aborted_i),
-        .rel_valid_o    (rel_valid_o[e]),
-        .rel_o          (rel_o[e]),
+        .rel_valid_o    (own_rel_valid[e]),
+        .rel_o          (own_rel[e]),
+        .relink_valid_o (relink_valid[e]),
+        .relink_o       (relink[e]),
+        .relink_gnt_i   (relink_gnt[e]),
+        .proxy_valid_o  (proxy_valid[e]),
+        .proxy_o        (proxy[e]),
+        .proxy_owner_o  (proxy_owner[e]),
+        .proxy_gnt_i    (proxy_gnt[e]),
         .refund_valid_o (eg_refund_valid_o[e]),
         .refund_o       (eg_refund_o[e]),
         .consume_valid_o(take_consume[e]),
@@ -151,6 +180,8 @@ module tls_xbar
         .tx_valid_o     (tx_valid_o[e]),
         .tx_ready_i     (tx_ready_i[e]),
         .tx_beat_o      (tx_beat_o[e]),
+        .tx_mark_o      (tx_mark_o[e]),
+        .tx_mark_sent_i (tx_mark_sent_i[e]),
         .busy_o         (stream_busy[e])
     );
 
@@ -162,6 +193,100 @@ module tls_xbar
     end
 
     assign eg_busy_o[e] = arb_busy[e] || stream_busy[e];
+
+    always_comb begin
+      relink_gnt[e] = 1'b0;
+      proxy_gnt[e]  = 1'b0;
+      for (int k = 0; k < NUM_PORTS; k++) begin
+        relink_gnt[e] = relink_gnt[e] || (relink_pick[k][e] && relink_ready_i[k]);
+        proxy_gnt[e]  = proxy_gnt[e] || (proxy_pick[k][e] && !own_rel_valid[k]);
+      end
+    end
+  end
+
+  // RELINKS
+  // A request relinked for its UR is a Cpl of its own source at that source's egress, so it
+  // needs no ordering stamp. The source's own link wins a cycle in which both arrive.
+  function automatic tls_qinfo_t ur_info(tls_port_t owner);
+    tls_qinfo_t info;
+    info = '0;
+    info.action = ACT_CPL_GEN;
+    info.cls = CLS_CPL;
+    info.nwords = tls_widx_t'(1);
+    info.last_dwc = CPL_HDR_DW;
+    info.cpl_status = CPL_UR;
+    info.relinked = 1'b1;
+    info.owner = owner;
+    return info;
+  endfunction
+
+  for (genvar s = 0; s < NUM_PORTS; s++) begin : g_relink
+    logic [NUM_PORTS-1:0] want;
+    logic [    IDX_W-1:0] last_q;
+    logic [    IDX_W-1:0] pick;
+    logic                 any;
+
+    for (genvar e = 0; e < NUM_PORTS; e++) begin : g_want
+      assign want[e] = relink_valid[e] && (relink[e].src == tls_port_t'(s));
+    end
+
+    tls_xbar_rr #(
+        .NUM(NUM_PORTS)
+    ) u_pick (
+        .request_i(want),
+        .last_i   (last_q),
+        .valid_o  (any),
+        .grant_o  (relink_pick[s]),
+        .pick_o   (pick)
+    );
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        last_q <= '0;
+      end else if (any && relink_ready_i[s]) begin
+        last_q <= pick;
+      end
+    end
+
+    assign relink_valid_o[s] = any;
+    assign relink_entry_o[s] = relink[pick].entry;
+    assign relink_info_o[s]  = ur_info(tls_port_t'(pick));
+  end
+
+  // PROXY RELEASES
+  // A relinked entry is released in the name of the egress it was queued at, in a cycle when
+  // that egress releases nothing of its own. The egress starts nothing new while one waits.
+  for (genvar o = 0; o < NUM_PORTS; o++) begin : g_proxy
+    logic [NUM_PORTS-1:0] want;
+    logic [    IDX_W-1:0] last_q;
+    logic [    IDX_W-1:0] pick;
+    logic                 any;
+
+    for (genvar e = 0; e < NUM_PORTS; e++) begin : g_want
+      assign want[e] = proxy_valid[e] && (proxy_owner[e] == tls_port_t'(o));
+    end
+
+    tls_xbar_rr #(
+        .NUM(NUM_PORTS)
+    ) u_pick (
+        .request_i(want),
+        .last_i   (last_q),
+        .valid_o  (any),
+        .grant_o  (proxy_pick[o]),
+        .pick_o   (pick)
+    );
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        last_q <= '0;
+      end else if (any && !own_rel_valid[o]) begin
+        last_q <= pick;
+      end
+    end
+
+    assign proxy_wait[o]  = any;
+    assign rel_valid_o[o] = own_rel_valid[o] || any;
+    assign rel_o[o]       = own_rel_valid[o] ? own_rel[o] : proxy[pick];
   end
 
   // SOURCE READ SCHEDULERS
@@ -207,6 +332,21 @@ module tls_xbar
 
   a_msg_ready_upstream :
   assert property (@(posedge clk_i) disable iff (!rst_ni) msg_ready_o |-> msg_ready[0]);
+
+  for (genvar e = 0; e < NUM_PORTS; e++) begin : g_relink_check
+    a_relink_not_own :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        relink_valid[e] |-> relink[e].src != tls_port_t'(e))
+    else $error("tls_xbar: egress %0d relinks a request of its own port", e);
+
+    a_proxy_owner_range :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        proxy_valid[e] |-> 32'(proxy_owner[e]) < NUM_PORTS);
+
+    a_relink_source_range :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        relink_valid[e] |-> 32'(relink[e].src) < NUM_PORTS);
+  end
 `endif
 
 endmodule

@@ -16,6 +16,7 @@ module tls_xbar_arb
     input logic [NUM_PORTS-1:0][3:0] weight_i,
     input logic hold_i,
     input logic drain_i,
+    input logic pause_i,  // a release owed to this egress waits for its release port
     input logic msg_valid_i,
     output logic msg_ready_o,
     input logic cur_valid_i,  // stream slots of the egress
@@ -108,43 +109,42 @@ module tls_xbar_arb
   assign cand_weight[MSG_CAND] = WEIGHT_W'(1);
 
   // SOURCE PICK
-  logic              slot_ok;
-  logic              go;
-  logic              stay;
-  logic              found_above;
-  logic [CAND_W-1:0] above_idx;
-  logic [CAND_W-1:0] first_idx;
-  logic [CAND_W-1:0] pick_idx;
+  logic                slot_ok;
+  logic                go;
+  logic                stay;
+  logic [  CAND_W-1:0] rr_idx;
+  logic [  CAND_W-1:0] pick_idx;
+  logic                rr_valid;
+  logic [NUM_CAND-1:0] rr_grant;
+  logic                unused_rr;  // the index alone selects, and go checks the candidates
 
   // At most two TLPs wait in the egress slots, counting the one granted now.
   assign slot_ok = !(cur_valid_i && next_valid_i) && !((cur_valid_i || next_valid_i) && arb_valid_q);
-  assign go = slot_ok && (drain_i || !hold_i) && (|cand_any);
+  assign go = slot_ok && (drain_i || !hold_i) && !pause_i && (|cand_any);
 
+  // The source of the last grant keeps its turn until its weight is used up.
   always_comb begin
     stay = 1'b0;
-    found_above = 1'b0;
-    above_idx = '0;
-    first_idx = '0;
-    for (int i = NUM_CAND - 1; i >= 0; i--) begin
-      if (cand_any[i]) begin
-        first_idx = CAND_W'(i);
-        if (CAND_W'(i) > ptr_q) begin
-          above_idx   = CAND_W'(i);
-          found_above = 1'b1;
-        end
-      end
+    for (int i = 0; i < NUM_CAND; i++) begin
       if (ptr_q == CAND_W'(i)) begin
         stay = cand_any[i] && (run_q < cand_weight[i]);
       end
     end
-    if (stay) begin
-      pick_idx = ptr_q;
-    end else if (found_above) begin
-      pick_idx = above_idx;
-    end else begin
-      pick_idx = first_idx;
-    end
   end
+
+  tls_xbar_rr #(
+      .NUM(NUM_CAND)
+  ) u_pick (
+      .request_i(cand_any),
+      .last_i   (ptr_q),
+      .valid_o  (rr_valid),
+      .grant_o  (rr_grant),
+      .pick_o   (rr_idx)
+  );
+
+  assign unused_rr = rr_valid ^ (^rr_grant);
+
+  assign pick_idx  = stay ? ptr_q : rr_idx;
 
   // CLASS PICK
   // Rotation order is P, Cpl, NP, starting after the class picked last.

@@ -10,6 +10,8 @@ module tls_xbar_downsize
     input  logic                      in_valid_i,
     output logic                      in_ready_o,
     input  tls_beat_t                 in_beat_i,       // err carries the poison flag
+    input  logic                      in_mark_i,
+    output logic                      mark_sent_o,     // first beat of a marked word taken
     output logic                      out_valid_o,
     input  logic                      out_ready_i,
     output logic                      out_sop_o,
@@ -25,6 +27,7 @@ module tls_xbar_downsize
   logic      word_valid_q;
   logic      upper_q;  // lower half sent
   tls_beat_t word_q;
+  logic      mark_q;
   logic      two_beats;
   logic      last_beat;
   logic      out_fire;
@@ -42,12 +45,15 @@ module tls_xbar_downsize
     if (!rst_ni) begin
       word_valid_q <= 1'b0;
       upper_q <= 1'b0;
+      mark_q <= 1'b0;
     end else if (port_rst_i) begin
       word_valid_q <= 1'b0;
       upper_q <= 1'b0;
+      mark_q <= 1'b0;
     end else if (in_fire) begin
       word_valid_q <= 1'b1;
       upper_q <= 1'b0;
+      mark_q <= in_mark_i;
     end else if (out_fire) begin
       word_valid_q <= !last_beat;
       upper_q <= !last_beat;
@@ -65,6 +71,7 @@ module tls_xbar_downsize
   assign out_sop_o = word_q.sop && !upper_q;
   assign out_eop_o = word_q.eop && last_beat;
   assign out_poison_o = word_q.err && last_beat;
+  assign mark_sent_o = out_fire && mark_q && !upper_q;
   assign out_data_o = upper_q ? word_q.data[WORD_W-1:DN_DATA_W] : word_q.data[DN_DATA_W-1:0];
 
   always_comb begin
@@ -95,6 +102,9 @@ module tls_xbar_downsize
   a_in_full_word :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       in_valid_i && !in_beat_i.eop |-> 32'(in_beat_i.dw_count) == WORD_DW);
+
+  a_mark_on_sop :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) in_valid_i && in_mark_i |-> in_beat_i.sop);
 
   a_poison_at_end :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -34,6 +34,13 @@ module tls_xbar_egress
     input  tls_entry_map_t  [NUM_PORTS-1:0] aborted_i,
     output logic                            rel_valid_o,
     output tls_release_t                    rel_o,
+    output logic                            relink_valid_o,   // NP to answer with UR at its source
+    output tls_release_t                    relink_o,
+    input  logic                            relink_gnt_i,
+    output logic                            proxy_valid_o,    // release owed to another egress
+    output tls_release_t                    proxy_o,
+    output tls_port_t                       proxy_owner_o,
+    input  logic                            proxy_gnt_i,
     output logic                            refund_valid_o,
     output tls_credit_use_t                 refund_o,
     output logic                            consume_valid_o,
@@ -44,6 +51,8 @@ module tls_xbar_egress
     output logic                            tx_valid_o,
     input  logic                            tx_ready_i,
     output tls_beat_t                       tx_beat_o,
+    output logic                            tx_mark_o,        // first word of a held-back NP
+    input  logic                            tx_mark_sent_i,   // first beat of a marked word left
     output logic                            busy_o
 );
 
@@ -52,6 +61,11 @@ module tls_xbar_egress
   localparam logic [UP_DWC_W-1:0] FULL_DWC = UP_DWC_W'(WORD_DW);
   localparam logic [UP_DWC_W-1:0] MSG_DWC = UP_DWC_W'(4);
   localparam bit TAKES_CONSUME = (PORT == 0);
+  // A downstream port can reset with a request still in its output FIFO, so a non-posted
+  // request there is released only once its first beat has left, and answered with UR if not.
+  localparam bit HOLDS_NP = (PORT != 0);
+  // Marked words in the FIFO, the read stages and the downsizer, plus one sent-pulse stage
+  localparam int unsigned NP_WAIT = DEPTH + 2;
 
   // One TLP granted to this egress
   typedef struct packed {
@@ -68,10 +82,13 @@ module tls_xbar_egress
     logic [2:0]             cpl_status;
     logic [7:0]             msg_code;
     logic                   marker;
+    logic                   relinked;    // UR for a request cut off by a port reset
+    tls_port_t              owner;       // egress that releases a relinked entry
     tls_widx_t              widx;        // next word to read
     logic                   started;     // word 0 read
     logic                   aborted;     // entry seen aborted one cycle ago
     logic                   word_ok;     // word widx seen written one cycle ago
+    logic                   sop_sent;    // first beat of this NP has left the port
   } slot_t;
 
   // Word between the source read and the crossbar register
@@ -85,6 +102,7 @@ module tls_xbar_egress
     logic msg;
     logic cpl;
     logic [2:0] cpl_status;
+    logic mark;
   } flight_t;
 
   slot_t           cur_q;
@@ -94,16 +112,19 @@ module tls_xbar_egress
   logic            x_cpl_q;
   logic      [2:0] x_cpl_status_q;
   tls_beat_t       x_beat_q;
+  logic            x_mark_q;
   logic            clear;
 
   assign clear = port_rst_i && drain_i;
 
   // ENTRY LOOKUPS
   // Written and aborted state are both sampled one cycle before they are used, so a word
-  // is read only if the entry was not yet aborted when that word was seen written.
+  // is read only if the entry was not yet aborted when that word was seen written. The last
+  // word waits until the entry is finished, because a TLP that arrives longer than its header
+  // must still end poisoned.
   function automatic logic word_written(logic active, tls_entry_t wr_entry, tls_widx_t wr_words,
-                                        tls_entry_t entry, tls_widx_t widx);
-    return !active || (wr_entry != entry) || (widx < wr_words);
+                                        tls_entry_t entry, tls_widx_t widx, logic last);
+    return !active || (wr_entry != entry) || ((widx < wr_words) && !last);
   endfunction
 
   tls_port_t      aux_src;
@@ -115,10 +136,14 @@ module tls_xbar_egress
   logic           cur_stay_ok;
   logic           cur_adv_ok;
   logic           aux_ok;
+  logic           aux_single;  // word 0 is the last word
 
   // The second lookup serves a grant when there is one, and the waiting slot otherwise.
-  assign aux_src   = start_valid_i ? start_src_i : next_q.src;
+  assign aux_src = start_valid_i ? start_src_i : next_q.src;
   assign aux_entry = start_valid_i ? start_entry_i : next_q.entry;
+  assign aux_single = start_valid_i ?
+      ((start_info_i.action != ACT_FORWARD) || (start_info_i.nwords <= tls_widx_t'(1))) :
+      (next_q.last_widx == '0);
 
   always_comb begin
     cur_map = '0;
@@ -129,14 +154,27 @@ module tls_xbar_egress
     for (int s = 0; s < NUM_PORTS; s++) begin
       if (cur_q.src == tls_port_t'(s)) begin
         cur_map = aborted_i[s];
-        cur_stay_ok =
-            word_written(wr_active_i[s], wr_entry_i[s], wr_words_i[s], cur_q.entry, cur_q.widx);
-        cur_adv_ok = word_written(wr_active_i[s], wr_entry_i[s], wr_words_i[s], cur_q.entry,
-                                  cur_q.widx + 1'b1);
+        cur_stay_ok = word_written(
+          wr_active_i[s],
+          wr_entry_i[s],
+          wr_words_i[s],
+          cur_q.entry,
+          cur_q.widx,
+          cur_q.widx == cur_q.last_widx
+        );
+        cur_adv_ok = word_written(
+          wr_active_i[s],
+          wr_entry_i[s],
+          wr_words_i[s],
+          cur_q.entry,
+          cur_q.widx + 1'b1,
+          cur_q.widx + 1'b1 == cur_q.last_widx
+        );
       end
       if (aux_src == tls_port_t'(s)) begin
         aux_map = aborted_i[s];
-        aux_ok  = word_written(wr_active_i[s], wr_entry_i[s], wr_words_i[s], aux_entry, '0);
+        aux_ok =
+            word_written(wr_active_i[s], wr_entry_i[s], wr_words_i[s], aux_entry, '0, aux_single);
       end
     end
     cur_abort_seen = cur_map[cur_q.entry];
@@ -144,19 +182,29 @@ module tls_xbar_egress
   end
 
   // CURRENT TLP
-  logic [CNT_W-1:0] fifo_count;
-  logic             room;
-  logic             cur_stream;
-  logic             cur_quick;
-  logic             terminate;
-  logic             drop_now;
-  logic             inject_poison;
-  logic             inject_msg;
-  logic             last_read;
-  logic             cur_done;
-  logic             release_now;
-  logic             refund_now;
-  logic             consume_now;
+  logic         [CNT_W-1:0] fifo_count;
+  logic                     room;
+  logic                     cur_stream;
+  logic                     cur_quick;
+  logic                     terminate;
+  logic                     drop_now;
+  logic                     inject_poison;
+  logic                     inject_msg;
+  logic                     last_read;
+  logic                     cur_done;
+  logic                     release_now;
+  logic                     refund_now;
+  logic                     consume_now;
+  logic                     cur_ends;
+  logic                     cur_relink;
+  logic                     cur_blocked;
+  logic                     relink_now;
+  logic                     proxy_now;
+  logic                     relink_valid_q;
+  tls_release_t             relink_q;
+  logic                     proxy_valid_q;
+  tls_release_t             proxy_q;
+  tls_port_t                proxy_owner_q;
 
   // Reads in flight count against the FIFO, so a granted read always finds space.
   assign room = (32'(fifo_count) + 32'(flight_q.valid) + 32'(x_valid_q)) < DEPTH;
@@ -166,17 +214,93 @@ module tls_xbar_egress
   assign cur_quick = cur_q.valid && !cur_q.msg && !cur_stream;
   assign terminate = cur_stream && (cur_q.aborted || drain_i);
   assign drop_now = terminate && !cur_q.started;
-  assign inject_poison = terminate && cur_q.started && room;
   assign inject_msg = cur_q.valid && cur_q.msg && room;
 
-  assign req_valid_o = cur_stream && !terminate && cur_q.word_ok && room;
+  // HELD-BACK REQUESTS
+  // A non-posted request whose last word is read before its first beat has left waits here.
+  // Sent pulses arrive in read order, so each one belongs to the oldest waiting request, or
+  // to the request being read when none waits.
+  logic                                 np_forward;
+  logic                                 sent_pulse_q;
+  logic                                 held_push;
+  logic                                 held_pop;
+  logic                                 held_full;
+  logic                                 held_empty;
+  tls_release_t                         held_head;
+  logic                                 held_release;
+  logic                                 held_relink;
+  logic                                 flush_q;
+  logic         [$clog2(NP_WAIT+1)-1:0] held_count;
+  logic                                 pulse_to_cur;
+  logic                                 cur_sop_sent;
+
+  assign np_forward = (cur_q.action == ACT_FORWARD) && (cur_q.cls == CLS_NP);
+  assign pulse_to_cur = sent_pulse_q && held_empty;
+  assign cur_sop_sent = cur_q.sop_sent || pulse_to_cur;
+  assign held_release = sent_pulse_q && !held_empty;
+  assign held_relink = (drain_i || flush_q) && !held_empty && !sent_pulse_q && !relink_valid_q;
+  assign held_pop = held_release || held_relink;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sent_pulse_q <= 1'b0;
+      flush_q      <= 1'b0;
+    end else begin
+      sent_pulse_q <= HOLDS_NP && tx_mark_sent_i;
+      flush_q      <= HOLDS_NP && (drain_i || flush_q) && !held_empty;
+    end
+  end
+
+  tls_fifo #(
+      .T    (tls_release_t),
+      .DEPTH(NP_WAIT)
+  ) u_held (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (1'b0),
+      .push_i     (held_push),
+      .push_data_i('{src: cur_q.src, entry: cur_q.entry}),
+      .full_o     (held_full),
+      .pop_i      (held_pop),
+      .pop_data_o (held_head),
+      .empty_o    (held_empty),
+      .count_o    (held_count)
+  );
+
+  // END OF THE CURRENT TLP
+  // A non-posted request dropped for a port reset is not released here but relinked to its
+  // source's egress, which answers it with UR and then releases it on behalf of this egress.
+  // That covers a request cut off before any of its beats left. Either step waits while its
+  // register still holds the previous one, and nothing else ends while a held request is
+  // released.
+  logic cur_unsent;
+  logic cur_hold_back;
+
+  assign cur_unsent = HOLDS_NP && np_forward && !cur_q.aborted && terminate && cur_q.started
+      && drain_i && !cur_sop_sent;
+  assign cur_relink = (((cur_quick && cur_q.drop) || drop_now) && !cur_q.aborted && np_forward)
+      || cur_unsent;
+  // A poisoned request still owns the mark on its first word, so it waits here as well.
+  assign cur_hold_back = HOLDS_NP && np_forward && (last_read || inject_poison) && !cur_sop_sent;
+  assign cur_blocked = (cur_relink && (relink_valid_q || held_relink))
+      || (cur_q.relinked && proxy_valid_q) || held_release;
+
+  // While held requests are flushed after a reset, no request is read that could join them.
+  assign req_valid_o = cur_stream && !terminate && cur_q.word_ok && room && !cur_blocked
+      && !(HOLDS_NP && np_forward && flush_q);
   assign req_src_o = cur_q.src;
   assign req_o = '{entry: cur_q.entry, widx: cur_q.widx};
 
+  assign inject_poison = terminate && cur_q.started && room && !cur_unsent && !cur_blocked;
   assign last_read = gnt_i && (cur_q.widx == cur_q.last_widx);
-  assign cur_done = cur_quick || drop_now || inject_poison || inject_msg || last_read;
-  assign release_now = cur_quick || drop_now || inject_poison || last_read;
-  assign refund_now = (drop_now || inject_poison) && !drain_i;
+  assign cur_ends = cur_quick || drop_now || inject_poison || cur_unsent || last_read;
+  assign cur_done = (cur_ends && !cur_blocked) || inject_msg;
+  assign relink_now = cur_ends && !cur_blocked && cur_relink;
+  assign held_push = cur_ends && !cur_blocked && cur_hold_back;
+  assign release_now = (cur_ends && !cur_blocked && !cur_relink && !cur_q.relinked
+      && !cur_hold_back) || held_release;
+  assign proxy_now = cur_ends && !cur_blocked && cur_q.relinked;
+  assign refund_now = ((drop_now && !cur_blocked) || inject_poison) && !drain_i;
   assign consume_now = TAKES_CONSUME && cur_quick && !cur_q.drop && !cur_q.aborted
       && (cur_q.action == ACT_CONSUME);
 
@@ -202,6 +326,8 @@ module tls_xbar_egress
     start_slot.cpl_status = start_info_i.cpl_status;
     start_slot.msg_code = start_info_i.msg_code;
     start_slot.marker = start_info_i.marker;
+    start_slot.relinked = !start_msg_i && start_info_i.relinked;
+    start_slot.owner = start_info_i.owner;
     if (start_msg_i || (start_info_i.action != ACT_FORWARD)) begin
       start_slot.last_widx = '0;
     end else begin
@@ -214,6 +340,7 @@ module tls_xbar_egress
   always_comb begin
     cur_upd = cur_q;
     cur_upd.aborted = cur_q.aborted || cur_abort_seen;
+    cur_upd.sop_sent = cur_sop_sent;
     if (gnt_i) begin
       cur_upd.widx = cur_q.widx + 1'b1;
       cur_upd.started = 1'b1;
@@ -279,7 +406,9 @@ module tls_xbar_egress
       rel_valid_q     <= release_now;
       refund_valid_q  <= refund_now;
       consume_valid_q <= consume_now;
-      if (release_now) begin
+      if (held_release) begin
+        rel_q <= held_head;
+      end else if (release_now) begin
         rel_q <= '{src: cur_q.src, entry: cur_q.entry};
       end
       if (refund_now) begin
@@ -293,6 +422,40 @@ module tls_xbar_egress
 
   assign rel_valid_o = rel_valid_q;
   assign rel_o = rel_q;
+
+  // RELINK AND PROXY RELEASE
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      relink_valid_q <= 1'b0;
+      relink_q       <= '0;
+      proxy_valid_q  <= 1'b0;
+      proxy_q        <= '0;
+      proxy_owner_q  <= '0;
+    end else begin
+      if (held_relink) begin
+        relink_valid_q <= 1'b1;
+        relink_q       <= held_head;
+      end else if (relink_now) begin
+        relink_valid_q <= 1'b1;
+        relink_q       <= '{src: cur_q.src, entry: cur_q.entry};
+      end else if (relink_gnt_i) begin
+        relink_valid_q <= 1'b0;
+      end
+      if (proxy_now) begin
+        proxy_valid_q <= 1'b1;
+        proxy_q       <= '{src: cur_q.src, entry: cur_q.entry};
+        proxy_owner_q <= cur_q.owner;
+      end else if (proxy_gnt_i) begin
+        proxy_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  assign relink_valid_o = relink_valid_q;
+  assign relink_o = relink_q;
+  assign proxy_valid_o = proxy_valid_q;
+  assign proxy_o = proxy_q;
+  assign proxy_owner_o = proxy_owner_q;
   assign refund_valid_o = refund_valid_q;
   assign refund_o = refund_q;
   assign consume_valid_o = consume_valid_q;
@@ -312,6 +475,7 @@ module tls_xbar_egress
     flight_d.msg = inject_msg;
     flight_d.cpl = cur_q.action == ACT_CPL_GEN;
     flight_d.cpl_status = cur_q.cpl_status;
+    flight_d.mark = HOLDS_NP && gnt_i && (cur_q.widx == '0) && np_forward;
   end
 
   always_ff @(posedge eg_clk_i or negedge rst_ni) begin
@@ -354,15 +518,18 @@ module tls_xbar_egress
       x_valid_q      <= 1'b0;
       x_cpl_q        <= 1'b0;
       x_cpl_status_q <= '0;
+      x_mark_q       <= 1'b0;
     end else if (clear) begin
       x_valid_q      <= 1'b0;
       x_cpl_q        <= 1'b0;
       x_cpl_status_q <= '0;
+      x_mark_q       <= 1'b0;
     end else begin
       x_valid_q <= flight_q.valid;
       if (flight_q.valid) begin
         x_cpl_q        <= flight_q.cpl;
         x_cpl_status_q <= flight_q.cpl_status;
+        x_mark_q       <= flight_q.mark;
       end
     end
   end
@@ -384,33 +551,42 @@ module tls_xbar_egress
   assign cpl_status_o   = x_cpl_status_q;
 
   // OUTPUT FIFO
-  tls_beat_t push_beat;
+  typedef struct packed {
+    logic      mark;
+    tls_beat_t beat;
+  } out_word_t;
+
+  out_word_t push_word;
+  out_word_t pop_word;
   logic      fifo_full;
   logic      fifo_empty;
 
   always_comb begin
-    push_beat = x_beat_q;
+    push_word.mark = x_mark_q;
+    push_word.beat = x_beat_q;
     if (x_cpl_q) begin
-      push_beat.data = cpl_word_i;
+      push_word.beat.data = cpl_word_i;
     end
   end
 
   tls_fifo #(
-      .T    (tls_beat_t),
+      .T    (out_word_t),
       .DEPTH(DEPTH)
   ) u_out_fifo (
       .clk_i      (eg_clk_i),
       .rst_ni     (rst_ni),
       .clear_i    (clear),
       .push_i     (x_valid_q),
-      .push_data_i(push_beat),
+      .push_data_i(push_word),
       .full_o     (fifo_full),
       .pop_i      (tx_ready_i && !fifo_empty),
-      .pop_data_o (tx_beat_o),
+      .pop_data_o (pop_word),
       .empty_o    (fifo_empty),
       .count_o    (fifo_count)
   );
 
+  assign tx_beat_o  = pop_word.beat;
+  assign tx_mark_o  = pop_word.mark;
   assign tx_valid_o = !fifo_empty;
 
   // BUSY
@@ -433,7 +609,8 @@ module tls_xbar_egress
   end
 
   assign busy_o = cur_q.valid || next_q.valid || flight_q.valid || x_valid_q || !fifo_empty
-      || rel_valid_q || refund_valid_q || consume_valid_q || down_holds_q;
+      || rel_valid_q || refund_valid_q || consume_valid_q || down_holds_q || relink_valid_q
+      || proxy_valid_q || !held_empty || sent_pulse_q || flush_q;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -458,6 +635,45 @@ module tls_xbar_egress
     a_no_msg :
     assert property (@(posedge clk_i) disable iff (!rst_ni) !(start_valid_i && start_msg_i));
   end
+
+  a_relink_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) relink_now |-> !relink_valid_q)
+  else $error("tls_xbar_egress: relink while the previous one waits");
+
+  a_proxy_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) proxy_now |-> !proxy_valid_q)
+  else $error("tls_xbar_egress: proxy release while the previous one waits");
+
+  a_poison_ends_tlp :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) inject_poison |-> cur_done)
+  else $error("tls_xbar_egress: poison word for a TLP that does not end");
+
+  a_held_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) held_push |-> !held_full)
+  else $error("tls_xbar_egress: %0d requests held back already", held_count);
+
+  a_pulse_has_owner :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pulse_to_cur |-> cur_q.valid && cur_q.started && np_forward && !cur_q.sop_sent)
+  else $error("tls_xbar_egress: first beat sent for no request waiting for it");
+
+  a_no_hold_upstream :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !HOLDS_NP |-> held_empty && !flight_q.mark);
+
+  a_relink_gnt :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) relink_gnt_i |-> relink_valid_q);
+
+  a_proxy_gnt :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) proxy_gnt_i |-> proxy_valid_q);
+
+  a_relinked_single_word :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cur_q.valid && cur_q.relinked |-> cur_q.action == ACT_CPL_GEN && cur_q.last_widx == '0);
+
+  a_relinked_elsewhere :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cur_q.valid && cur_q.relinked |-> 32'(cur_q.owner) != PORT && 32'(cur_q.src) == PORT)
+  else $error("tls_xbar_egress: relinked entry of source %0d owned by %0d", cur_q.src, cur_q.owner);
 
   a_widx_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

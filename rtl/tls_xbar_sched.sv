@@ -32,39 +32,24 @@ module tls_xbar_sched
 
   // ROUND ROBIN
   logic [IDX_W-1:0] last_q;
-  logic [IDX_W-1:0] above_idx;
-  logic [IDX_W-1:0] first_idx;
   logic [IDX_W-1:0] pick_idx;
-  logic             found_above;
+
+  tls_xbar_rr #(
+      .NUM(NUM_PORTS)
+  ) u_pick (
+      .request_i(cand),
+      .last_i   (last_q),
+      .valid_o  (rd_valid_o),
+      .grant_o  (gnt_o),
+      .pick_o   (pick_idx)
+  );
 
   always_comb begin
-    found_above = 1'b0;
-    above_idx   = '0;
-    first_idx   = '0;
-    for (int e = NUM_PORTS - 1; e >= 0; e--) begin
-      if (cand[e]) begin
-        first_idx = IDX_W'(e);
-        if (IDX_W'(e) > last_q) begin
-          above_idx   = IDX_W'(e);
-          found_above = 1'b1;
-        end
-      end
-    end
-    pick_idx = found_above ? above_idx : first_idx;
-  end
-
-  always_comb begin
-    gnt_o = '0;
     rd_req_o = '0;
     for (int e = 0; e < NUM_PORTS; e++) begin
-      if (cand[e] && (pick_idx == IDX_W'(e))) begin
-        gnt_o[e] = 1'b1;
-        rd_req_o = req_i[e];
-      end
+      rd_req_o = rd_req_o | (gnt_o[e] ? req_i[e] : '0);
     end
   end
-
-  assign rd_valid_o = |cand;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -29,6 +29,10 @@ module tb_tls_order;
   logic       [NUM_PORTS-1:0][NUM_CLASSES-1:0] head_eligible;
   tls_entry_t [NUM_PORTS-1:0][NUM_CLASSES-1:0] head_entry;
   tls_qinfo_t [NUM_PORTS-1:0][NUM_CLASSES-1:0] head_info;
+  logic                                        relink_valid;
+  tls_entry_t                                  relink_entry;
+  tls_qinfo_t                                  relink_info;
+  logic                                        relink_ready;
   logic                                        pop_valid;
   tls_port_t                                   pop_src;
   tls_class_e                                  pop_cls;
@@ -42,6 +46,10 @@ module tb_tls_order;
       .rst_ni         (rst_n),
       .link_valid_i   (link_valid),
       .link_i         (link),
+      .relink_valid_i (relink_valid),
+      .relink_entry_i (relink_entry),
+      .relink_info_i  (relink_info),
+      .relink_ready_o (relink_ready),
       .head_valid_o   (head_valid),
       .head_eligible_o(head_eligible),
       .head_entry_o   (head_entry),
@@ -122,12 +130,16 @@ module tb_tls_order;
     int unsigned id_index;
   } script_t;
 
-  script_t     script                [NUM_PORTS] [$];
-  int unsigned link_rate             [NUM_PORTS];
+  script_t script[NUM_PORTS][$];
+  int unsigned link_rate[NUM_PORTS];
   int unsigned pop_rate;
-  bit          blocks_on;
-  bit          stream_mode;
-  tls_class_e  stream_cls;
+  int unsigned relink_rate;  // UR relinks into the list of the source equal to this egress
+  bit relink_pending;
+  tls_entry_t relink_pending_entry;
+  tls_qinfo_t relink_pending_info;
+  bit blocks_on;
+  bit stream_mode;
+  tls_class_e stream_cls;
 
   // Race and rule coverage
   int unsigned cover_link_empty;
@@ -142,6 +154,9 @@ module tb_tls_order;
   int unsigned cover_waited;
   int unsigned cover_aged;
   int unsigned cover_full;
+  int unsigned cover_relink;
+  int unsigned cover_relink_deferred;
+  int unsigned cover_relink_passes_p;
 
   function automatic tls_id_t id_of(int unsigned index);
     return tls_id_t'(16'h0300 + 16'(index * 9));
@@ -245,6 +260,10 @@ module tb_tls_order;
     if (queued != (head_valid != '0)) begin
       $fatal(1, "cycle %0d: queued flag disagrees with the heads", cycle);
     end
+    if (relink_valid && (relink_ready != !(link_valid[PORT] && link[PORT].egress_mask[PORT]))) begin
+      $fatal(1, "cycle %0d: relink ready %0d with source %0d linking here %0d", cycle,
+             relink_ready, PORT, link_valid[PORT] && link[PORT].egress_mask[PORT]);
+    end
     if (queued && !any_model) begin
       $fatal(1, "cycle %0d: queued with nothing in the model", cycle);
     end
@@ -291,6 +310,8 @@ module tb_tls_order;
     info.locked = chance(5);
     info.unlock = chance(5);
     info.marker = chance(5);
+    info.relinked = 1'b0;
+    info.owner = '0;
     return info;
   endfunction
 
@@ -335,6 +356,29 @@ module tb_tls_order;
     if (!mask[PORT]) begin
       free_entries[s].push_back(32'(value.entry));
     end
+  endtask
+
+  // A request cut off by a reset of another egress comes back as its UR, owned by that egress.
+  task automatic choose_relink();
+    int unsigned pick;
+    int unsigned owner;
+    if (relink_pending || (free_entries[PORT].size() == 0) || !chance(relink_rate)) begin
+      return;
+    end
+    pick  = below(free_entries[PORT].size());
+    owner = below(NUM_PORTS - 1);
+    if (owner >= PORT) owner++;
+    relink_pending = 1'b1;
+    relink_pending_entry = tls_entry_t'(free_entries[PORT][pick]);
+    relink_pending_info = '0;
+    relink_pending_info.action = ACT_CPL_GEN;
+    relink_pending_info.cls = CLS_CPL;
+    relink_pending_info.nwords = tls_widx_t'(1);
+    relink_pending_info.last_dwc = UP_DWC_W'(3);
+    relink_pending_info.cpl_status = CPL_UR;
+    relink_pending_info.relinked = 1'b1;
+    relink_pending_info.owner = tls_port_t'(owner);
+    free_entries[PORT].delete(pick);
   endtask
 
   // MODEL UPDATE
@@ -405,6 +449,21 @@ module tb_tls_order;
     links_total++;
   endtask
 
+  // A relinked UR waits for no P of its source.
+  task automatic apply_relink();
+    item_t item;
+    item.entry = relink_pending_entry;
+    item.info = relink_pending_info;
+    item.need = 0;
+    item.stamp = 0;
+    item.linked_at_pop = p_popped[PORT];
+    if (p_linked[PORT] > p_popped[PORT]) cover_relink_passes_p++;
+    queue_m[PORT][CLS_CPL].push_back(item);
+    relink_pending = 1'b0;
+    cover_relink++;
+    links_total++;
+  endtask
+
   // ONE CYCLE
   // Runs at the falling edge: check, choose, update the model and drive for the next edge.
   task automatic step_cycle();
@@ -413,6 +472,8 @@ module tb_tls_order;
     int unsigned cls;
     bit link_now[NUM_PORTS];
     tls_link_t link_value[NUM_PORTS];
+    bit relink_now;
+    bit relink_taken;
 
     check_outputs();
 
@@ -435,6 +496,10 @@ module tb_tls_order;
     for (int s = 0; s < NUM_PORTS; s++) begin
       choose_link(s, link_now[s], link_value[s]);
     end
+    choose_relink();
+    relink_now   = relink_pending;
+    relink_taken = relink_now && !(link_now[PORT] && link_value[PORT].egress_mask[PORT]);
+    if (relink_now && !relink_taken) cover_relink_deferred++;
 
     for (int s = 0; s < NUM_PORTS; s++) begin
       for (int c = 0; c < NUM_CLASSES; c++) begin
@@ -447,6 +512,9 @@ module tb_tls_order;
         apply_link(s, link_value[s], pop_now && (s == src) && (32'(link_value[s].info.cls) == cls));
       end
     end
+    if (relink_taken) begin
+      apply_relink();
+    end
     if (pop_now) begin
       apply_pop(src, cls);
     end
@@ -458,6 +526,9 @@ module tb_tls_order;
       link_valid[s] = link_now[s];
       link[s] = link_value[s];
     end
+    relink_valid = relink_now;
+    relink_entry = relink_pending_entry;
+    relink_info  = relink_pending_info;
     @(negedge clk);
   endtask
 
@@ -475,13 +546,14 @@ module tb_tls_order;
     stream_mode = 1'b0;
     blocks_on = 1'b0;
     pop_rate = 100;
+    relink_rate = 0;
     foreach (link_rate[s]) link_rate[s] = 0;
     foreach (blocked[s, c]) begin
       blocked[s][c] = 1'b0;
       block_timer[s][c] = 0;
     end
     guard = 0;
-    while (!model_empty() || (guard < 4)) begin
+    while (!model_empty() || relink_pending || (guard < 4)) begin
       step_cycle();
       if (model_empty()) guard++;
     end
@@ -498,6 +570,7 @@ module tb_tls_order;
     for (int segment = 0; segment < RANDOM_SEGMENTS; segment++) begin
       foreach (link_rate[s]) link_rate[s] = rates[below(4)];
       pop_rate = pops[below(3)];
+      relink_rate = (segment % 2 == 1) ? rates[below(4)] : 0;
       repeat (SEGMENT_CYCLES) step_cycle();
     end
     drain();
@@ -583,6 +656,13 @@ module tb_tls_order;
     rst_n = 1'b0;
     link_valid = '0;
     link = '0;
+    relink_valid = 1'b0;
+    relink_entry = '0;
+    relink_info = '0;
+    relink_rate = 0;
+    relink_pending = 1'b0;
+    relink_pending_entry = '0;
+    relink_pending_info = '0;
     pop_valid = 1'b0;
     pop_src = '0;
     pop_cls = CLS_P;
@@ -631,6 +711,9 @@ module tb_tls_order;
     require(cover_waited, "NP or Cpl linked behind a P it waits for");
     require(cover_aged, "NP or Cpl popped after many P passed it");
     require(cover_full, "list holding every entry of its source");
+    require(cover_relink, "UR relinked into the list of its own source");
+    require(cover_relink_deferred, "relink offered while its source links here");
+    require(cover_relink_passes_p, "relinked UR behind P of its source that are still queued");
     $display("%0d entries through egress %0d in %0d cycles", links_total, PORT, cycle);
     $display("TEST PASSED");
     $finish;
