@@ -135,6 +135,10 @@ The scheduler issues a read only when:
   reads never conflict);
 * the egress FIFO has room for the word counting reads in flight.
 
+Word 0 of a TLP that is still arriving at a port that is closing for a reset
+(``eg_drain_i`` of that port high) is not read, so no egress starts a TLP that
+the reset will cut off. An egress that started it earlier ends it poisoned.
+
 ``bank_busy_o`` does not depend on ``rd_valid_i``. At port 0 the writer takes
 its bank whenever it has a payload word, so ``bank_busy_o`` shows that bank.
 At a downstream port a payload word whose bank is read in that cycle waits in

@@ -161,6 +161,7 @@ module tls_xbar
         .wr_entry_i     (wr_entry_i),
         .wr_words_i     (wr_words_i),
         .aborted_i      (aborted_i),
+        .src_closed_i   (eg_drain_i),
         .rel_valid_o    (own_rel_valid[e]),
         .rel_o          (own_rel[e]),
         .relink_valid_o (relink_valid[e]),

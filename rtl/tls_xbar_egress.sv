@@ -32,6 +32,7 @@ module tls_xbar_egress
     input  tls_entry_t      [NUM_PORTS-1:0] wr_entry_i,
     input  tls_widx_t       [NUM_PORTS-1:0] wr_words_i,
     input  tls_entry_map_t  [NUM_PORTS-1:0] aborted_i,
+    input  logic            [NUM_PORTS-1:0] src_closed_i,     // source ports closing or in reset
     output logic                            rel_valid_o,
     output tls_release_t                    rel_o,
     output logic                            relink_valid_o,   // NP to answer with UR at its source
@@ -122,9 +123,14 @@ module tls_xbar_egress
   // is read only if the entry was not yet aborted when that word was seen written. The last
   // word waits until the entry is finished, because a TLP that arrives longer than its header
   // must still end poisoned.
+  // A TLP still arriving at a port that closes for a reset will be cut off, so its word 0 is
+  // not read from then on and no egress starts it.
   function automatic logic word_written(logic active, tls_entry_t wr_entry, tls_widx_t wr_words,
-                                        tls_entry_t entry, tls_widx_t widx, logic last);
-    return !active || (wr_entry != entry) || ((widx < wr_words) && !last);
+                                        tls_entry_t entry, tls_widx_t widx, logic last,
+                                        logic closed);
+    logic arriving;
+    arriving = active && (wr_entry == entry);
+    return !arriving || ((widx < wr_words) && !last && !(closed && (widx == '0)));
   endfunction
 
   tls_port_t      aux_src;
@@ -160,7 +166,8 @@ module tls_xbar_egress
           wr_words_i[s],
           cur_q.entry,
           cur_q.widx,
-          cur_q.widx == cur_q.last_widx
+          cur_q.widx == cur_q.last_widx,
+          src_closed_i[s]
         );
         cur_adv_ok = word_written(
           wr_active_i[s],
@@ -168,13 +175,14 @@ module tls_xbar_egress
           wr_words_i[s],
           cur_q.entry,
           cur_q.widx + 1'b1,
-          cur_q.widx + 1'b1 == cur_q.last_widx
+          cur_q.widx + 1'b1 == cur_q.last_widx,
+          src_closed_i[s]
         );
       end
       if (aux_src == tls_port_t'(s)) begin
         aux_map = aborted_i[s];
-        aux_ok =
-            word_written(wr_active_i[s], wr_entry_i[s], wr_words_i[s], aux_entry, '0, aux_single);
+        aux_ok = word_written(wr_active_i[s], wr_entry_i[s], wr_words_i[s], aux_entry, '0,
+                              aux_single, src_closed_i[s]);
       end
     end
     cur_abort_seen = cur_map[cur_q.entry];
@@ -346,13 +354,14 @@ module tls_xbar_egress
       cur_upd.started = 1'b1;
       cur_upd.word_ok = cur_adv_ok;
     end else begin
-      cur_upd.word_ok = cur_q.word_ok || cur_stay_ok;
+      // Word 0 is looked up again every cycle until it is read, so a close still stops it.
+      cur_upd.word_ok = (cur_q.word_ok && cur_q.started) || cur_stay_ok;
     end
 
     next_upd = next_q;
     if (!start_valid_i) begin
       next_upd.aborted = next_q.aborted || (!next_q.msg && aux_abort_seen);
-      next_upd.word_ok = next_q.word_ok || aux_ok;
+      next_upd.word_ok = aux_ok;
     end
   end
 
