@@ -391,6 +391,8 @@ package tls_pkg;
     logic unlock;                    // Unlock message, releases that lock
     logic turn_off;                  // PME_Turn_Off broadcast from port 0, forwarded or dropped
     logic marker;                    // reset marker of a downstream port
+    logic relinked;                  // NP dropped by a port reset, now its own UR completion
+    tls_port_t owner;                // egress whose release a relinked entry still holds
   } tls_qinfo_t;
 
   // Decode result, presented with word 0 of a TLP
