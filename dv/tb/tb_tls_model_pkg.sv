@@ -77,6 +77,7 @@ package tb_tls_model_pkg;
     longint unsigned hold_until;  // keep every received TLP's credits until this cycle
     bit np_hold;  // keep non-posted credits only
     int unsigned pm_accept_pct;
+    int unsigned pm_delay_min;
     int unsigned pm_delay_max;
     int unsigned exit_delay_max;
     bit link_enable;
@@ -132,6 +133,7 @@ package tb_tls_model_pkg;
       hold_until = 0;
       np_hold = 0;
       pm_accept_pct = 100;
+      pm_delay_min = 0;
       pm_delay_max = 2;
       exit_delay_max = 4;
       link_enable = 1;
@@ -431,6 +433,7 @@ package tb_tls_model_pkg;
     bit behind_only;  // collected message: later TLPs of its source may pass it
     bit optional;  // may be lost to a reset
     int reset_answer;  // UR owed for a request queued at this port's reset, or -1
+    tb_expect after[$];  // TLPs at the same egress that must leave before this one
     longint unsigned sop_cycle;
     longint unsigned head_cycle;
     longint unsigned eop_cycle;
@@ -445,6 +448,7 @@ package tb_tls_model_pkg;
     bit intx_up[4];
     bit ack_owed[MAX_PORTS];
     bit ack_pending;
+    tb_expect ack_after[$];  // posted TLPs to port 0 ahead of each returned PME_TO_Ack
     int unsigned drops[tb_err_e];
     longint unsigned matched;
     longint unsigned generated;
@@ -527,6 +531,7 @@ package tb_tls_model_pkg;
       end
       for (int x = 0; x < 4; x++) intx_up[x] = 0;
       ack_pending = 0;
+      ack_after.delete();
     endfunction
 
     // CONFIGURATION ACCESS TO THE SWITCH
@@ -944,6 +949,7 @@ package tb_tls_model_pkg;
           else if (s != 0 && code == CODE_PME_TO_ACK) begin
             if (ack_owed[s]) begin
               ack_owed[s] = 0;
+              hold_ack_behind(s);
               check_acks(s);
             end
           end else log_error(s, E_UR, t);
@@ -958,10 +964,21 @@ package tb_tls_model_pkg;
       send_ack(s);
     endfunction
 
+    // The upstream PME_TO_Ack follows the posted TLPs each port sent to port 0 before its own.
+    function void hold_ack_behind(int unsigned s);
+      foreach (pend[0][i])
+      if (pend[0][i].src == s && pend[0][i].cls == TB_P && !pend[0][i].behind_only &&
+          !pend[0][i].optional)
+        ack_after.push_back(pend[0][i]);
+    endfunction
+
     function void send_ack(int unsigned s);
       tb_tlp m = make_msg(ROUTE_GATHER, CODE_PME_TO_ACK, up_id());
+      tb_expect e;
       ack_pending = 0;
-      void'(expect_tlp(m, 0, s, null, s != GEN_SRC));
+      e = expect_tlp(m, 0, s, null, s != GEN_SRC);
+      e.after = ack_after;
+      ack_after.delete();
     endfunction
 
     // Upstream virtual wires, OR over ports with the swizzle of the interrupts section
@@ -999,6 +1016,7 @@ package tb_tls_model_pkg;
       update_intx(p);
       if (ack_owed[p]) begin
         ack_owed[p] = 0;
+        hold_ack_behind(p);
         check_acks(p);
       end
     endfunction
@@ -1053,7 +1071,7 @@ package tb_tls_model_pkg;
     // ORDERING
     // True when a later TLP x may pass an earlier TLP y from the same source to one egress.
     function bit may_pass(tb_expect x, tb_expect y);
-      if (y.behind_only) return 1;
+      if (y.behind_only) return !(x.behind_only && same_wire(x, y));
       case (x.cls)
         TB_P: return y.cls != TB_P;
         TB_NP: begin
@@ -1069,6 +1087,22 @@ package tb_tls_model_pkg;
       endcase
     endfunction
 
+    // Two changes of one upstream INTx wire keep their order.
+    function bit same_wire(tb_expect x, tb_expect y);
+      bit [7:0] cx = x.tlp.msg_code();
+      bit [7:0] cy = y.tlp.msg_code();
+      if (!x.tlp.is_msg() || !y.tlp.is_msg()) return 0;
+      if (!(cx inside {[CODE_ASSERT_INTA : CODE_DEASSERT_INTA + 3]})) return 0;
+      if (!(cy inside {[CODE_ASSERT_INTA : CODE_DEASSERT_INTA + 3]})) return 0;
+      return cx[1:0] == cy[1:0];
+    endfunction
+
+    function bit left_before(int unsigned egress, int index, tb_expect a);
+      if (a.optional) return 1;
+      for (int i = 0; i < index; i++) if (pend[egress][i] == a) return 0;
+      return 1;
+    endfunction
+
     function bit tlp_match(tb_expect e, tb_tlp t);
       if (e.tlp.dw.size() != t.dw.size()) return 0;
       foreach (t.dw[i]) begin
@@ -1080,6 +1114,7 @@ package tb_tls_model_pkg;
 
     function bit order_ok(int unsigned egress, int index);
       tb_expect x = pend[egress][index];
+      foreach (x.after[k]) if (!left_before(egress, index, x.after[k])) return 0;
       if (x.src == GEN_SRC) return 1;
       for (int i = 0; i < index; i++) begin
         tb_expect y = pend[egress][i];
@@ -1109,6 +1144,9 @@ package tb_tls_model_pkg;
           if (y.src == e.src && !y.optional && !may_pass(e, y))
             $display("  passed earlier: %s", y.tlp.describe());
         end
+        foreach (e.after[k])
+        if (!left_before(egress, found_bad_order, e.after[k]))
+          $display("  passed earlier (port %0d): %s", e.after[k].src, e.after[k].tlp.describe());
         $fatal(1, "[%0d] ordering: port %0d sent %s from port %0d ahead of an earlier TLP", cycle,
                egress, t.describe(), e.src);
       end

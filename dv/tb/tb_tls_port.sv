@@ -3,6 +3,7 @@ module tb_tls_port
   import tb_tls_tlp_pkg::*;
   import tb_tls_model_pkg::*;
   import tb_tls_agent_pkg::*;
+  import tb_tls_test_pkg::core_rst_n;
 #(
     parameter int unsigned PORT = 0
 ) (
@@ -104,6 +105,7 @@ module tb_tls_port
   pm_phase_e pm_phase;
   int unsigned hot_count;
   logic [1:0] prev_pm_req;
+  logic prev_pm_exit;
 
   initial begin
     ctl   = null;
@@ -117,6 +119,12 @@ module tb_tls_port
     if (PORT != 0 && hot_reset_out) return 1;
     if (PORT == 0 && hot_reset) return 1;
     return 0;
+  endfunction
+
+  // A whole-switch reset clears pm_exit whatever the link state
+  function automatic bit switch_in_reset();
+    tb_port_ctl up = env.model.port[0];
+    return !core_rst_n || up.in_reset || !up.link_up;
   endfunction
 
   function automatic bit credits_ok(tb_tlp t);
@@ -292,6 +300,9 @@ module tb_tls_port
         $fatal(
             1, "[%0d] port %0d: TLP started while the link state is %0d", cycle, PORT, link_state
         );
+      if (tx_valid && tx_sop && !tx_hold && pm_req != 2'd0)
+        $fatal(1, "[%0d] port %0d: TLP started while power request %0d is outstanding", cycle,
+               PORT, pm_req);
       if (tx_valid && !tx_hold && tx_sop && !tx_offered) begin
         tx_first = cycle;
         tx_unc = tx_ready;
@@ -552,6 +563,7 @@ module tb_tls_port
       pm_kind = 0;
       hot_count = 0;
       prev_pm_req <= 2'd0;
+      prev_pm_exit <= 1'b0;
     end else if (ctl != null) begin
       pm_accept <= 1'b0;
       pm_refuse <= 1'b0;
@@ -570,6 +582,9 @@ module tb_tls_port
       // power request rules
       if (pm_req == 2'd3) $fatal(1, "[%0d] port %0d: pm_req 3", cycle, PORT);
       if (pm_req != 0 && prev_pm_req == 0 && link_up) check_request();
+      if (prev_pm_exit && !pm_exit && link_up && !port_in_reset() && !switch_in_reset() &&
+          link_state != 3'(LINK_L0))
+        $fatal(1, "[%0d] port %0d: pm_exit dropped in link state %0d", cycle, PORT, link_state);
       if (pm_phase == PM_WAIT && pm_req != 2'(pm_kind))
         $fatal(
             1,
@@ -610,6 +625,7 @@ module tb_tls_port
       ctl.pm_exit  = pm_exit;
       ctl.pm_req   = pm_req;
       prev_pm_req <= pm_req;
+      prev_pm_exit <= pm_exit && !switch_in_reset();
     end
   end
 
@@ -645,7 +661,7 @@ module tb_tls_port
       PM_IDLE: begin
         if (pm_req != 0 && link_state inside {3'(LINK_L0), 3'(LINK_L0S)}) begin
           pm_kind  = pm_req;
-          pm_count = rand_range(0, ctl.pm_delay_max);
+          pm_count = rand_range(ctl.pm_delay_min, ctl.pm_delay_max);
           pm_phase = PM_WAIT;
         end
       end

@@ -251,6 +251,10 @@ module tb_tls_switch;
                  waited);
       end
       prev_up_pm_req <= up_rsp.pm_req;
+      if (measure_clk_en) begin
+        clk_en_cycles++;
+        for (int p = 0; p < NUM_PORTS; p++) if (u_dut.dp_clk_en[p]) clk_en_on[p]++;
+      end
     end
     ->tick; ->tick_neg;
     if (cycle > WATCHDOG_CYCLES)
@@ -275,6 +279,9 @@ module tb_tls_switch;
     up_l1_requests = 0;
     up_l1_worst = 0;
     prev_up_pm_req = 2'd0;
+    measure_clk_en = 0;
+    clk_en_cycles = 0;
+    foreach (clk_en_on[p]) clk_en_on[p] = 0;
     foreach (exit_wait[p]) exit_wait[p] = 0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;

@@ -25,6 +25,11 @@ package tb_tls_test_pkg;
   longint unsigned up_l1_requests;
   longint unsigned up_l1_worst;
 
+  // Datapath clock enable measurement, counted by the top
+  bit measure_clk_en;
+  longint unsigned clk_en_cycles;
+  longint unsigned clk_en_on[MAX_PORTS];
+
   class tb_test;
     string test_name;
     tb_model model;
@@ -1333,10 +1338,19 @@ package tb_tls_test_pkg;
         "reset_sbr": test_reset_sbr();
         "reset_hot": test_reset_hot();
         "reset_core": test_reset_core();
+        "clock_gate": test_clock_gate();
+        "up_l1": test_up_l1();
+        "l1_race": test_l1_race();
+        "pme_sleep": test_pme_sleep();
+        "pme_none": test_pme_none();
+        "pme_reset": test_pme_reset();
+        "d3hot_l1": test_d3hot_l1();
         default: $fatal(1, "no test named %s", test_name);
       endcase
       finish_test();
     endtask
+
+`include "tb_tls_tests_power.svh"
   endclass
 
 endpackage

@@ -1,0 +1,539 @@
+    // POWER TESTS
+    int unsigned race_hits;  // L1 entries that met a held TLP
+
+    // Every partner accepts a power request after a delay drawn from the range
+    function void pm_partners(int unsigned delay_min, int unsigned delay_max);
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        model.port[p].pm_delay_min  = delay_min;
+        model.port[p].pm_delay_max  = delay_max;
+        model.port[p].pm_accept_pct = 100;
+      end
+    endfunction
+
+    task set_aspm(bit [1:0] up_control, bit [1:0] dn_control);
+      for (int p = 1; p < NUM_PORTS; p++) bridge_wr(p, 22, {30'h0, dn_control});
+      bridge_wr(0, 22, {30'h0, up_control});
+    endtask
+
+    function bit [MAX_PORTS-1:0] all_ports();
+      return MAX_PORTS'((1 << NUM_PORTS) - 1);
+    endfunction
+
+    function bit [MAX_PORTS-1:0] downstream_ports();
+      return all_ports() & ~MAX_PORTS'(1);
+    endfunction
+
+    function bit asleep(int unsigned p);
+      return !model.port[p].link_up || model.port[p].link_state == LINK_L1;
+    endfunction
+
+    function int unsigned msg_count(bit [7:0] code);
+      return root.msgs.exists(code) ? root.msgs[code] : 0;
+    endfunction
+
+    // Wait until every listed port is in L1 or down
+    task wait_asleep(bit [MAX_PORTS-1:0] ports, int unsigned limit, string what);
+      int unsigned waited = 0;
+      forever begin
+        bit all = 1;
+        for (int p = 0; p < NUM_PORTS; p++) if (ports[p] && !asleep(p)) all = 0;
+        if (all) break;
+        if (waited++ > limit) begin
+          for (int p = 0; p < NUM_PORTS; p++)
+          $display(
+              "  port %0d: link state %0d, pm_req %0d", p, model.port[p].link_state, model.port[p].pm_req
+          );
+          $fatal(1, "[%0d] %s: links not in L1 %0d cycles after the switch went idle", cycle, what,
+                 limit);
+        end
+        @(tick);
+      end
+    endtask
+
+    // CLOCK ENABLES
+    // One downstream port carries writes both ways at half its line rate, the others sleep.
+    task test_clock_gate();
+      int unsigned busy = 1;
+      int unsigned beats = (4 + MPS_BYTES / 4 + 3) / 4;  // max-payload write on a x4 port
+      int unsigned period = 2 * beats;
+      int unsigned rounds = 40000 / period;
+      bit [MAX_PORTS-1:0] idle_ports = downstream_ports() & ~MAX_PORTS'(1 << busy);
+      longint unsigned wakes[MAX_PORTS];
+      bit below = 0;
+      enumerate();
+      settle();
+      pm_partners(0, 3);
+      set_aspm(2'b00, 2'b11);
+      drain();
+      wait_asleep(idle_ports, 200, "clock_gate");
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        wakes[p] = model.port[p].l1_entries;
+        clk_en_on[p] = 0;
+      end
+      clk_en_cycles  = 0;
+      measure_clk_en = 1;
+      for (int k = 0; k < rounds; k++) begin
+        bit [63:0] offset = 64'(MPS_BYTES) * (k % 1024);
+        mem_write(0, ROOT_ID, bar0[busy] + offset, MPS_BYTES);
+        mem_write(busy, env.ep[busy].req.id, HOST_LOW + offset, MPS_BYTES);
+        wait_cycles(period);
+      end
+      measure_clk_en = 0;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        longint unsigned off = clk_en_cycles - clk_en_on[p];
+        $display("clock_gate: port %0d (%s) clock enable off %0d of %0d cycles (%0d.%0d%%)", p,
+                 idle_ports[p] ? "idle" : "busy", off, clk_en_cycles, off * 100 / clk_en_cycles,
+                 (off * 1000 / clk_en_cycles) % 10);
+        if (idle_ports[p] && off * 100 < clk_en_cycles * 95) below = 1;
+        if (idle_ports[p] && model.port[p].l1_entries != wakes[p])
+          $display("clock_gate: idle port %0d left L1 during the measurement", p);
+      end
+      if (model.port[busy].tlps_out < rounds || model.port[0].tlps_out < rounds)
+        $fatal(1, "clock_gate: the busy port carried %0d and %0d of %0d writes",
+               model.port[busy].tlps_out, model.port[0].tlps_out, rounds);
+      if (below) $fatal(1, "clock_gate: an idle port's clock enable was off below 95%% of cycles");
+    endtask
+
+    // UPSTREAM L1
+    // Each kind of last TLP in turn, then the whole switch must fall asleep again.
+    task up_l1_phase(string label, output longint unsigned worst, output longint unsigned count);
+      drain();
+      wait_asleep(all_ports(), 300, label);
+      up_l1_worst = 0;
+      up_l1_requests = 0;
+      measure_up_l1 = 1;
+      for (int k = 0; k < 28; k++) begin
+        int unsigned p = ((k / 7) % NUM_DSP) + 1;
+        int unsigned q = (p % NUM_DSP) + 1;
+        tb_requester r = env.ep[p].req;
+        longint unsigned earlier = up_l1_requests;
+        bit [31:0] value;
+        case (k % 7)
+          0: mem_write(0, ROOT_ID, bar0[p] + 64'h100 * k, rand_range(4, MPS_BYTES));
+          1: mem_read(0, root.req, bar0[p] + 64'h100 * k, rand_range(4, 256), 1, 0);
+          2: mem_write(p, r.id, HOST_LOW + 64'h100 * k, rand_range(4, MPS_BYTES));
+          3: mem_write(p, r.id, bar0[q] + 64'h8_0000 + 64'h100 * k, rand_range(4, MPS_BYTES));
+          4: bridge_rd(p, 0, value);
+          5: model.port[p].send(make_msg(ROUTE_RC, CODE_PM_PME, r.id));
+          default: mem_read(p, r, HOST_LOW + 64'h100 * k, 64, 1, 0);
+        endcase
+        drain();
+        wait_asleep(all_ports(), 300, label);
+        if (up_l1_requests == earlier)
+          $fatal(1, "[%0d] up_l1: %s: no upstream L1 request after step %0d", cycle, label, k);
+      end
+      measure_up_l1 = 0;
+      worst = up_l1_worst;
+      count = up_l1_requests;
+      $display("up_l1: %s: %0d upstream L1 requests, worst %0d cycles after the switch went idle",
+               label, count, worst);
+    endtask
+
+    // Reset timer values and partners that accept within four cycles
+    task test_up_l1();
+      longint unsigned worst_l1;
+      longint unsigned worst_both;
+      longint unsigned count;
+      enumerate();
+      settle();
+      pm_partners(0, 3);
+      set_aspm(2'b10, 2'b11);
+      up_l1_phase("upstream ASPM L1", worst_l1, count);
+      set_aspm(2'b11, 2'b11);
+      up_l1_phase("upstream ASPM L0s and L1", worst_both, count);
+      if (worst_l1 > 32 || worst_both > 32)
+        $fatal(1, "up_l1: upstream L1 requested %0d cycles after idle, above 32",
+               (worst_l1 > worst_both) ? worst_l1 : worst_both);
+    endtask
+
+    // L1 ENTRY RACE
+    // Wake port p if it sleeps, then wait for its next L1 request
+    task catch_request(int unsigned p);
+      int unsigned waited = 0;
+      bit [31:0] value;
+      while (model.port[p].pm_req != 2) begin
+        if (asleep(p) && p == 0) begin
+          bridge_rd(0, 0, value);
+        end else if (asleep(p)) begin
+          longint unsigned out_before = model.port[p].tlps_out;
+          mem_write(0, ROOT_ID, bar0[p] + 64'h800, 4);
+          while (model.port[p].tlps_out == out_before) @(tick);
+        end
+        if (waited++ > 400)
+          $fatal(1, "[%0d] l1_race: port %0d made no L1 request in 400 cycles", cycle, p);
+        @(tick);
+      end
+    endtask
+
+    // Root write or read sent into a port's outstanding L1 request, offset cycles after it
+    task race_down(int unsigned p, int unsigned kind, int unsigned offset);
+      longint unsigned out_before;
+      longint unsigned entries;
+      bit [63:0] addr = bar0[p] + 64'h100 * (offset % 16);
+      int unsigned tag;
+      bit [31:0] payload[$];
+      tb_tlp t;
+      drain();
+      catch_request(p);
+      wait_cycles(offset);
+      if (kind == 0) begin
+        for (int k = 0; k < 16; k++) payload.push_back(random_dw());
+        t = make_mem(1, addr, 16, 4'hf, 4'hf, ROOT_ID, 10'h0, payload);
+        shadow.write_tlp(t);
+      end else begin
+        get_tag(root.req, tag);
+        t = make_mem(0, addr, 16, 4'hf, 4'hf, ROOT_ID, 10'(tag));
+        root.req.track_read(t, shadow, 1);
+      end
+      out_before = model.port[p].tlps_out;
+      entries = model.port[p].l1_entries;
+      model.port[0].send(t);
+      watch_race(p, t, out_before, entries);
+    endtask
+
+    // Counts an L1 entry of port p after t's header came in and before p sent anything
+    task watch_race(int unsigned p, tb_tlp t, longint unsigned out_before,
+                    longint unsigned entries);
+      int unsigned waited = 0;
+      while (model.port[p].tlps_out == out_before) begin
+        if (model.port[p].l1_entries != entries) begin
+          entries = model.port[p].l1_entries;
+          if (t.head_cycle != 0) race_hits++;
+        end
+        if (waited++ > 2000) $fatal(1, "[%0d] l1_race: port %0d never sent the held TLP", cycle, p);
+        @(tick);
+      end
+    endtask
+
+    // A TLP for port 0 sent into its outstanding L1 request: a completion of the switch's own,
+    // a write from a sleeping endpoint, or a PM_PME
+    task race_up(int unsigned q, int unsigned kind, int unsigned offset);
+      longint unsigned out_before;
+      longint unsigned entries;
+      int unsigned tag;
+      tb_tlp t;
+      tb_requester r = env.ep[q].req;
+      drain();
+      catch_request(0);
+      wait_cycles(offset);
+      case (kind)
+        0: begin
+          get_tag(root.req, tag);
+          t = make_cfg(0, 0, up_target(), offset % 16, 4'hf, ROOT_ID, 10'(tag));
+        end
+        1: begin
+          t = make_mem(1, HOST_LOW + 64'h40 * offset, 1, 4'hf, 4'h0, r.id, 10'h0, '{random_dw()});
+          shadow.write_tlp(t);
+        end
+        default: t = make_msg(ROUTE_RC, CODE_PM_PME, r.id);
+      endcase
+      out_before = model.port[0].tlps_out;
+      entries = model.port[0].l1_entries;
+      model.port[(kind == 0) ? 0 : q].send(t);
+      watch_race(0, t, out_before, entries);
+      if (kind == 0) begin
+        wait_tag(root.req, tag);
+        root.req.free_tag(tag);
+      end
+    endtask
+
+    task test_l1_race();
+      int unsigned down_hits;
+      enumerate();
+      settle();
+
+      // downstream: port 0 stays awake, each downstream partner answers after six cycles
+      pm_partners(6, 6);
+      model.port[0].pm_delay_min = 0;
+      model.port[0].pm_delay_max = 3;
+      set_aspm(2'b00, 2'b10);
+      race_hits = 0;
+      for (int offset = 0; offset < 14; offset++)
+      for (int kind = 0; kind < 2; kind++)
+      race_down(((2 * offset + kind) % NUM_DSP) + 1, kind, offset);
+      drain();
+      down_hits = race_hits;
+
+      // upstream: the downstream links sleep, and port 0's partner answers after six cycles
+      pm_partners(0, 3);
+      model.port[0].pm_delay_min = 6;
+      model.port[0].pm_delay_max = 6;
+      for (int p = 1; p < NUM_PORTS; p++) model.port[p].exit_delay_max = 1;
+      set_aspm(2'b10, 2'b10);
+      race_hits = 0;
+      for (int offset = 0; offset < 14; offset++)
+      for (int kind = 0; kind < 3; kind++) race_up(((offset + kind) % NUM_DSP) + 1, kind, offset);
+      drain();
+      $display("l1_race: %0d downstream and %0d upstream L1 entries met a held TLP", down_hits,
+               race_hits);
+      if (down_hits == 0 || race_hits == 0)
+        $fatal(1, "l1_race: no L1 entry met a held TLP at %s",
+               (down_hits == 0) ? "a downstream port" : "the upstream port");
+    endtask
+
+    // PME_TURN_OFF
+    // PM_PME from a sleeping port in flight while the root turns power off.
+    task test_pme_sleep();
+      int unsigned turn_offs = 0;
+      int unsigned pmes = 0;
+      int unsigned acks_before;
+      int unsigned pmes_before;
+      enumerate();
+      settle();
+      pm_partners(0, 3);
+      set_aspm(2'b10, 2'b10);
+      acks_before = msg_count(CODE_PME_TO_ACK);
+      pmes_before = msg_count(CODE_PM_PME);
+      for (int k = 0; k < 16; k++) begin
+        int unsigned p = (k % NUM_DSP) + 1;
+        // every other pass another port wakes slowly, so p is not the last to answer
+        int unsigned slow = ((k / NUM_DSP) % 2 == 1) ? (p % NUM_DSP) + 1 : 0;
+        tb_requester r = env.ep[p].req;
+        drain();
+        wait_asleep(all_ports(), 300, "pme_sleep");
+        if (slow != 0) model.port[slow].exit_delay_max = 40;
+        model.port[0].ready_pct = (k % 3 == 2) ? 25 : 100;
+        if (k % 4 == 1) mem_write(p, r.id, HOST_LOW + 64'h100 * k, 64);
+        model.port[p].send(make_msg(ROUTE_RC, CODE_PM_PME, r.id));
+        pmes++;
+        wait_cycles(k % 8);
+        model.port[0].send(make_msg(ROUTE_BCAST, CODE_PME_TURN_OFF, ROOT_ID));
+        turn_offs++;
+        drain();
+        model.port[0].ready_pct = 100;
+        if (slow != 0) model.port[slow].exit_delay_max = 4;
+      end
+      $display("pme_sleep: %0d PME_Turn_Off, %0d PME_TO_Ack and %0d of %0d PM_PME at the root",
+               turn_offs, msg_count(CODE_PME_TO_ACK) - acks_before,
+               msg_count(CODE_PM_PME) - pmes_before, pmes);
+      if (msg_count(CODE_PME_TO_ACK) - acks_before != turn_offs)
+        $fatal(1, "pme_sleep: %0d PME_TO_Ack for %0d PME_Turn_Off",
+               msg_count(CODE_PME_TO_ACK) - acks_before, turn_offs);
+      if (msg_count(CODE_PM_PME) - pmes_before != pmes)
+        $fatal(1, "pme_sleep: %0d of %0d PM_PME reached the root",
+               msg_count(CODE_PM_PME) - pmes_before, pmes);
+    endtask
+
+    // PME_Turn_Off with no live downstream port, answered without any collection
+    task turn_off_alone(string what);
+      int unsigned earlier = msg_count(CODE_PME_TO_ACK);
+      longint unsigned sent = cycle;
+      int unsigned waited = 0;
+      model.port[0].send(make_msg(ROUTE_BCAST, CODE_PME_TURN_OFF, ROOT_ID));
+      while (msg_count(CODE_PME_TO_ACK) == earlier) begin
+        if (waited++ > 2000)
+          $fatal(1, "[%0d] pme_none: %s: no PME_TO_Ack 2000 cycles after PME_Turn_Off", cycle,
+                 what);
+        @(tick);
+      end
+      $display("pme_none: %s: PME_TO_Ack %0d cycles after PME_Turn_Off was queued", what,
+               cycle - sent);
+      wait_cycles(200);
+      if (msg_count(CODE_PME_TO_ACK) != earlier + 1)
+        $fatal(1, "pme_none: %s: %0d PME_TO_Ack for one PME_Turn_Off", what,
+               msg_count(CODE_PME_TO_ACK) - earlier);
+      drain();
+    endtask
+
+    task bring_back(bit [MAX_PORTS-1:0] ports);
+      for (int p = 1; p < NUM_PORTS; p++) begin
+        if (ports[p]) begin
+          env.ep[p].reset();
+          model.port[p].link_enable = 1;
+        end
+      end
+      wait_ready();
+      enumerate();
+      settle();
+    endtask
+
+    task test_pme_none();
+      bit [31:0] control;
+      bit [31:0] port_control[MAX_PORTS];
+      int unsigned earlier;
+      enumerate();
+      settle();
+
+      // every downstream link down
+      for (int p = 1; p < NUM_PORTS; p++) model.port[p].link_enable = 0;
+      @(tick_neg);
+      for (int p = 1; p < NUM_PORTS; p++) forget_port(p);
+      wait_cycles(30);
+      turn_off_alone("every downstream link down");
+      bring_back(downstream_ports());
+
+      // Secondary Bus Reset in the upstream bridge holds every downstream port in reset
+      bridge_rd(0, 15, control);
+      bridge_wr(0, 15, control | 32'h0040_0000);
+      for (int p = 1; p < NUM_PORTS; p++) forget_port(p);
+      wait_cycles(20);
+      turn_off_alone("upstream Secondary Bus Reset");
+      bridge_wr(0, 15, control);
+      bring_back(downstream_ports());
+
+      // port 1 down and every other port in its own Secondary Bus Reset
+      for (int p = 2; p < NUM_PORTS; p++) begin
+        bridge_rd(p, 15, port_control[p]);
+        bridge_wr(p, 15, port_control[p] | 32'h0040_0000);
+      end
+      model.port[1].link_enable = 0;
+      @(tick_neg);
+      for (int p = 1; p < NUM_PORTS; p++) forget_port(p);
+      wait_cycles(30);
+      turn_off_alone("one link down, the others in Secondary Bus Reset");
+      for (int p = 2; p < NUM_PORTS; p++) bridge_wr(p, 15, port_control[p]);
+      bring_back(downstream_ports());
+
+      // every port live again: one answer after the collection
+      earlier = msg_count(CODE_PME_TO_ACK);
+      model.port[0].send(make_msg(ROUTE_BCAST, CODE_PME_TURN_OFF, ROOT_ID));
+      drain();
+      if (msg_count(CODE_PME_TO_ACK) != earlier + 1)
+        $fatal(1, "pme_none: %0d PME_TO_Ack with every port live",
+               msg_count(CODE_PME_TO_ACK) - earlier);
+    endtask
+
+    // A port reset while it owes a PME_TO_Ack and its Assert_INTA waits behind its writes.
+    // Odd passes reset by Secondary Bus Reset, even ones by link down. In the second half
+    // another port answers only after the reset.
+    task test_pme_reset();
+      enumerate();
+      settle();
+      for (int k = 0; k < 4; k++) begin
+        int unsigned p = (k % NUM_DSP) + 1;
+        int unsigned late = (p % NUM_DSP) + 1;
+        bit by_sbr = (k % 2 == 1);
+        bit late_answer = (k >= 2);
+        int unsigned up_wire = (p - 1) % 4;
+        int unsigned acks = msg_count(CODE_PME_TO_ACK);
+        int unsigned asserts = msg_count(CODE_ASSERT_INTA + 8'(up_wire));
+        int unsigned deasserts = msg_count(CODE_DEASSERT_INTA + 8'(up_wire));
+        tb_requester r = env.ep[p].req;
+        bit [31:0] control;
+        int unsigned tag;
+        int unsigned waited = 0;
+        tb_tlp t;
+        bridge_rd(p, 15, control);
+
+        // writes and the wire held in the switch by a stalled upstream egress
+        model.port[0].ready_pct = 0;
+        env.ep[p].ack_turn_off = 0;
+        if (late_answer) env.ep[late].ack_turn_off = 0;
+        for (int w = 0; w < 4; w++) mem_write(p, r.id, HOST_LOW + 64'h1000 * k + 64'h200 * w, 128);
+        model.port[p].send(make_msg(ROUTE_LOCAL, CODE_ASSERT_INTA, r.id));
+        while (!model.port[p].idle()) @(tick);
+        model.port[0].send(make_msg(ROUTE_BCAST, CODE_PME_TURN_OFF, ROOT_ID));
+        forever begin
+          bit answered = model.ack_pending && model.ack_owed[p];
+          for (int q = 1; q < NUM_PORTS; q++)
+          if (q != p && !(late_answer && q == late) && model.ack_owed[q]) answered = 0;
+          if (answered) break;
+          if (waited++ > 2000) $fatal(1, "[%0d] pme_reset: the other ports never answered", cycle);
+          @(tick);
+        end
+
+        // the reset
+        if (by_sbr) begin
+          get_tag(root.req, tag);
+          t = make_cfg(1, 1, dn_target(p), 15, 4'hf, ROOT_ID, 10'(tag),
+                       byte_swap(control | 32'h0040_0000));
+          model.port[0].send(t);
+          while (!model.bridge[p].sbr()) @(tick);
+        end else begin
+          model.port[p].link_enable = 0;
+          @(tick_neg);
+        end
+        forget_port(p);
+        wait_cycles(40);
+        if (late_answer) begin
+          model.port[late].send(make_msg(ROUTE_GATHER, CODE_PME_TO_ACK, env.ep[late].req.id));
+          wait_cycles(40);
+        end
+        model.port[0].ready_pct = 100;
+        if (by_sbr) begin
+          wait_tag(root.req, tag);
+          root.req.free_tag(tag);
+        end
+        drain();
+        if (by_sbr) bridge_wr(p, 15, control);
+        env.ep[p].ack_turn_off = 1;
+        env.ep[late].ack_turn_off = 1;
+        bring_back(MAX_PORTS'(1 << p));
+        $display("pme_reset: pass %0d, port %0d reset by %s: %0d PME_TO_Ack, upstream wire %0d %0d up %0d down",
+                 k, p, by_sbr ? "Secondary Bus Reset" : "link down",
+                 msg_count(CODE_PME_TO_ACK) - acks, up_wire,
+                 msg_count(CODE_ASSERT_INTA + 8'(up_wire)) - asserts,
+                 msg_count(CODE_DEASSERT_INTA + 8'(up_wire)) - deasserts);
+        if (msg_count(CODE_PME_TO_ACK) != acks + 1)
+          $fatal(1, "pme_reset: %0d PME_TO_Ack for one PME_Turn_Off",
+                 msg_count(CODE_PME_TO_ACK) - acks);
+        if (msg_count(CODE_ASSERT_INTA + 8'(up_wire)) != asserts + 1 ||
+            msg_count(CODE_DEASSERT_INTA + 8'(up_wire)) != deasserts + 1)
+          $fatal(1, "pme_reset: the upstream wire did not rise and fall once");
+      end
+    endtask
+
+    // D3HOT
+    // Entry timers at their largest and ASPM off, so only D3hot can put a link in L1.
+    task d3hot_wait_l1(int unsigned p, string what);
+      longint unsigned start = cycle;
+      while (model.port[p].pm_req != 2 && model.port[p].link_state != LINK_L1) begin
+        if (cycle - start >= 255)
+          $fatal(1, "[%0d] d3hot_l1: port %0d made no L1 request within 255 cycles %s", cycle, p,
+                 what);
+        @(tick);
+      end
+      $display("d3hot_l1: port %0d requested L1 %0d cycles %s", p, cycle - start, what);
+      wait_asleep(MAX_PORTS'(1 << p), 50, "d3hot_l1");
+    endtask
+
+    task test_d3hot_l1();
+      bit [31:0] value;
+      int unsigned tag;
+      enumerate();
+      settle();
+      pm_partners(0, 3);
+      for (int p = 0; p < NUM_PORTS; p++) bridge_wr(p, 82, 32'h0110_ffff);
+      drain();
+      wait_cycles(300);
+      for (int p = 0; p < NUM_PORTS; p++)
+      if (model.port[p].link_state != LINK_L0)
+        $fatal(1, "d3hot_l1: port %0d in state %0d in D0 with ASPM off", p,
+               model.port[p].link_state);
+
+      for (int p = 1; p < NUM_PORTS; p++) begin
+        bridge_wr(p, 17, 32'h0000_0003);
+        d3hot_wait_l1(p, "after entering D3hot");
+      end
+      bridge_wr(0, 17, 32'h0000_0003);
+      d3hot_wait_l1(0, "after entering D3hot");
+
+      // configuration requests and messages still pass, memory requests are UR
+      for (int p = 1; p < NUM_PORTS; p++) begin
+        cfg_rd(ep_target(p), 0, value);
+        d3hot_wait_l1(p, "after a configuration read");
+        d3hot_wait_l1(0, "after a configuration read");
+        get_tag(root.req, tag);
+        model.port[0].send(make_mem(0, bar0[p] + 64'h40, 1, 4'hf, 4'h0, ROOT_ID, 10'(tag)));
+        expect_status(root.req, tag, STATUS_UR, "read into a bridge in D3hot");
+        model.port[p].send(make_msg(ROUTE_RC, CODE_PM_PME, env.ep[p].req.id));
+        drain();
+        d3hot_wait_l1(p, "after a PM_PME");
+        d3hot_wait_l1(0, "after a PM_PME");
+      end
+
+      // back in D0 the links stay in L0 once woken
+      bridge_wr(0, 17, 32'h0000_0000);
+      for (int p = 1; p < NUM_PORTS; p++) bridge_wr(p, 17, 32'h0000_0000);
+      settle();
+      for (int p = 1; p < NUM_PORTS; p++) begin
+        mem_write(0, ROOT_ID, bar0[p] + 64'h100, 32);
+        mem_read(0, root.req, bar0[p] + 64'h100, 32);
+      end
+      drain();
+      wait_cycles(300);
+      for (int p = 0; p < NUM_PORTS; p++)
+      if (model.port[p].link_state != LINK_L0)
+        $fatal(1, "d3hot_l1: port %0d in state %0d back in D0 with ASPM off", p,
+               model.port[p].link_state);
+    endtask
