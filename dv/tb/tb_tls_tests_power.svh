@@ -278,6 +278,7 @@
       int unsigned pmes = 0;
       int unsigned acks_before;
       int unsigned pmes_before;
+      int unsigned in_flight = 0;  // passes whose PM_PME had not reached the root
       enumerate();
       settle();
       pm_partners(0, 3);
@@ -289,6 +290,7 @@
         // every other pass another port wakes slowly, so p is not the last to answer
         int unsigned slow = ((k / NUM_DSP) % 2 == 1) ? (p % NUM_DSP) + 1 : 0;
         tb_requester r = env.ep[p].req;
+        tb_tlp turn_off;
         drain();
         wait_asleep(all_ports(), 300, "pme_sleep");
         if (slow != 0) model.port[slow].exit_delay_max = 40;
@@ -297,8 +299,11 @@
         model.port[p].send(make_msg(ROUTE_RC, CODE_PM_PME, r.id));
         pmes++;
         wait_cycles(k % 8);
-        model.port[0].send(make_msg(ROUTE_BCAST, CODE_PME_TURN_OFF, ROOT_ID));
+        turn_off = make_msg(ROUTE_BCAST, CODE_PME_TURN_OFF, ROOT_ID);
+        model.port[0].send(turn_off);
         turn_offs++;
+        while (turn_off.head_cycle == 0) @(tick);
+        if (msg_count(CODE_PM_PME) - pmes_before < pmes) in_flight++;
         drain();
         model.port[0].ready_pct = 100;
         if (slow != 0) model.port[slow].exit_delay_max = 4;
@@ -306,6 +311,8 @@
       $display("pme_sleep: %0d PME_Turn_Off, %0d PME_TO_Ack and %0d of %0d PM_PME at the root",
                turn_offs, msg_count(CODE_PME_TO_ACK) - acks_before,
                msg_count(CODE_PM_PME) - pmes_before, pmes);
+      $display("pme_sleep: %0d PM_PME still on their way when PME_Turn_Off entered", in_flight);
+      if (in_flight == 0) $fatal(1, "pme_sleep: no PM_PME was on its way at PME_Turn_Off");
       if (msg_count(CODE_PME_TO_ACK) - acks_before != turn_offs)
         $fatal(1, "pme_sleep: %0d PME_TO_Ack for %0d PME_Turn_Off",
                msg_count(CODE_PME_TO_ACK) - acks_before, turn_offs);
@@ -453,6 +460,11 @@
         if (by_sbr) begin
           wait_tag(root.req, tag);
           root.req.free_tag(tag);
+        end
+        waited = 0;
+        while (model.pending_count(0, 0) != 0) begin
+          if (waited++ > 5000) model.report_lost();
+          @(tick);
         end
         drain();
         if (by_sbr) bridge_wr(p, 15, control);
