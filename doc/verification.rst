@@ -38,6 +38,8 @@ Every test runs these checks:
   than the exit bound;
 * no TLP starts at a port while its power request is outstanding, and
   ``pm_exit`` stays high until the link is back in L0;
+* port 0 requests L1 only while every downstream link is down or in L1 and
+  no TLP is due at any port;
 * the PME_TO_Ack sent upstream follows every posted TLP that each answering
   port sent to port 0 before its answer, and two changes of one upstream
   INTx wire keep their order;
@@ -92,6 +94,20 @@ pme_reset           a port reset by link down or Secondary Bus Reset while it
 d3hot_l1            L1 entry of bridges in D3hot with ASPM off and the
                     entry timers at 255, configuration reads and PM_PME
                     through them
+pm_link_up          a downstream link comes up around the cycle port 0
+                    would request L1
+pm_link_down        a downstream link in L0 that owes a PME_TO_Ack goes
+                    down while the rest of the switch sleeps
+pme_stray_reset     port resets with no PME_Turn_Off outstanding, behind
+                    writes to a stalled port 0
+pme_stale_marker    a port comes back up while its reset is still queued
+                    behind its writes, then owes an answer of its own
+pme_reset_pme       a port resets after PME_Turn_Off with its PM_PME still
+                    queued toward a stalled port 0
+pme_late_up         a downstream link comes up after PME_Turn_Off was
+                    queued and owes nothing
+pme_wake            PME_Turn_Off from an awake root to sleeping downstream
+                    ports
 reset_link_down     a downstream link drops under traffic
 reset_sbr           Secondary Bus Reset under traffic
 reset_hot           upstream hot reset under traffic
@@ -99,7 +115,10 @@ reset_core          ``rst_ni`` under traffic
 ==================  ==========================================================
 
 Each reset test sends a request in the first cycle the port accepts after
-the reset. ``dv/tests/cases/regression.list`` gives the seeds and builds of
+the reset. The sweeps of ``l1_race``, ``pm_link_up`` and ``pme_sleep`` count
+how often they met their corner, and each fails if it never did. The
+L1 coordination tests from ``pm_link_up`` to ``pme_wake`` replay the
+counterexamples of the L1 coordination model. ``dv/tests/cases/regression.list`` gives the seeds and builds of
 every run. The main tests run in the default build and with two downstream
 ports. Smoke, enumeration and random traffic also run with eight downstream
 ports and with 128-byte and 512-byte payloads.

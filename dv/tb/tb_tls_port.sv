@@ -637,6 +637,17 @@ module tb_tls_port
     if (pm_req == 2'd2 && !b.aspm() [1] && !b.d3hot())
       $fatal(1, "[%0d] port %0d: L1 requested with ASPM L1 disabled", cycle, PORT);
     if (PORT == 0 && pm_req == 2'd2) begin
+      for (int p = 0; p < NUM_PORTS; p++)
+      if (env.model.pending_count(p, 0) != 0)
+        $fatal(
+            1,
+            "[%0d] port 0: L1 requested while %0d TLPs are due at port %0d",
+            cycle,
+            env.model.pending_count(
+                p, 0
+            ),
+            p
+        );
       for (int p = 1; p < NUM_PORTS; p++) begin
         tb_port_ctl other = env.model.port[p];
         // one cycle of slack covers a partner that leaves L1 in the cycle of the request

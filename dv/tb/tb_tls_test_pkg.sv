@@ -1345,6 +1345,13 @@ package tb_tls_test_pkg;
         "pme_none": test_pme_none();
         "pme_reset": test_pme_reset();
         "d3hot_l1": test_d3hot_l1();
+        "pm_link_up": test_pm_link_up();
+        "pm_link_down": test_pm_link_down();
+        "pme_stray_reset": test_pme_stray_reset();
+        "pme_stale_marker": test_pme_stale_marker();
+        "pme_reset_pme": test_pme_reset_pme();
+        "pme_late_up": test_pme_late_up();
+        "pme_wake": test_pme_wake();
         default: $fatal(1, "no test named %s", test_name);
       endcase
       finish_test();

@@ -342,14 +342,21 @@
       drain();
     endtask
 
+    // Links back up and the hierarchy enumerated again. Sleeping ports are left asleep.
     task bring_back(bit [MAX_PORTS-1:0] ports);
+      int unsigned waited = 0;
       for (int p = 1; p < NUM_PORTS; p++) begin
         if (ports[p]) begin
           env.ep[p].reset();
           model.port[p].link_enable = 1;
         end
       end
-      wait_ready();
+      for (int p = 1; p < NUM_PORTS; p++) begin
+        while (ports[p] && !port_ready(p)) begin
+          if (waited++ > 2000) $fatal(1, "[%0d] port %0d did not become ready", cycle, p);
+          @(tick);
+        end
+      end
       enumerate();
       settle();
     endtask
@@ -400,6 +407,65 @@
                msg_count(CODE_PME_TO_ACK) - earlier);
     endtask
 
+    // Port reset of p by link down or by Secondary Bus Reset. The configuration write is not
+    // waited for, because port 0's egress may be stalled.
+    task reset_begin(int unsigned p, bit by_sbr, bit [31:0] control, output int unsigned tag);
+      tag = 0;
+      if (by_sbr) begin
+        get_tag(root.req, tag);
+        model.port[0].send(make_cfg(1, 1, dn_target(p), 15, 4'hf, ROOT_ID, 10'(tag),
+                                    byte_swap(control | 32'h0040_0000)));
+        while (!model.bridge[p].sbr()) @(tick);
+      end else begin
+        model.port[p].link_enable = 0;
+        @(tick_neg);
+      end
+      forget_port(p);
+    endtask
+
+    // Once port 0 sends again: the write's completion, then every message due at port 0
+    task reset_answered(bit by_sbr, int unsigned tag);
+      int unsigned waited = 0;
+      if (by_sbr) begin
+        wait_tag(root.req, tag);
+        root.req.free_tag(tag);
+      end
+      while (model.pending_count(0, 0) != 0) begin
+        if (waited++ > 5000) model.report_lost();
+        @(tick);
+      end
+      drain();
+    endtask
+
+    task reset_restore(int unsigned p, bit by_sbr, bit [31:0] control);
+      if (by_sbr) bridge_wr(p, 15, control);
+      bring_back(MAX_PORTS'(1 << p));
+    endtask
+
+    task wait_idle_port(int unsigned p);
+      int unsigned waited = 0;
+      while (!model.port[p].idle()) begin
+        if (waited++ > 5000) $fatal(1, "[%0d] port %0d never sent its queue", cycle, p);
+        @(tick);
+      end
+    endtask
+
+    // Wait for the upstream PME_TO_Ack count to reach a value
+    task wait_acks(int unsigned count, int unsigned limit, string what);
+      int unsigned waited = 0;
+      while (msg_count(CODE_PME_TO_ACK) < count) begin
+        if (waited++ > limit)
+          $fatal(1, "[%0d] %s: no PME_TO_Ack %0d cycles after the last answer", cycle, what, limit);
+        @(tick);
+      end
+    endtask
+
+    task expect_acks(int unsigned count, string what);
+      if (msg_count(CODE_PME_TO_ACK) != count)
+        $fatal(1, "[%0d] %s: %0d PME_TO_Ack at the root, expected %0d", cycle, what,
+               msg_count(CODE_PME_TO_ACK), count);
+    endtask
+
     // A port reset while it owes a PME_TO_Ack and its Assert_INTA waits behind its writes.
     // Odd passes reset by Secondary Bus Reset, even ones by link down. In the second half
     // another port answers only after the reset.
@@ -417,9 +483,9 @@
         int unsigned deasserts = msg_count(CODE_DEASSERT_INTA + 8'(up_wire));
         tb_requester r = env.ep[p].req;
         bit [31:0] control;
+        string how;
         int unsigned tag;
         int unsigned waited = 0;
-        tb_tlp t;
         bridge_rd(p, 15, control);
 
         // writes and the wire held in the switch by a stalled upstream egress
@@ -428,7 +494,7 @@
         if (late_answer) env.ep[late].ack_turn_off = 0;
         for (int w = 0; w < 4; w++) mem_write(p, r.id, HOST_LOW + 64'h1000 * k + 64'h200 * w, 128);
         model.port[p].send(make_msg(ROUTE_LOCAL, CODE_ASSERT_INTA, r.id));
-        while (!model.port[p].idle()) @(tick);
+        wait_idle_port(p);
         model.port[0].send(make_msg(ROUTE_BCAST, CODE_PME_TURN_OFF, ROOT_ID));
         forever begin
           bit answered = model.ack_pending && model.ack_owed[p];
@@ -439,40 +505,21 @@
           @(tick);
         end
 
-        // the reset
-        if (by_sbr) begin
-          get_tag(root.req, tag);
-          t = make_cfg(1, 1, dn_target(p), 15, 4'hf, ROOT_ID, 10'(tag),
-                       byte_swap(control | 32'h0040_0000));
-          model.port[0].send(t);
-          while (!model.bridge[p].sbr()) @(tick);
-        end else begin
-          model.port[p].link_enable = 0;
-          @(tick_neg);
-        end
-        forget_port(p);
+        reset_begin(p, by_sbr, control, tag);
         wait_cycles(40);
         if (late_answer) begin
           model.port[late].send(make_msg(ROUTE_GATHER, CODE_PME_TO_ACK, env.ep[late].req.id));
           wait_cycles(40);
         end
         model.port[0].ready_pct = 100;
-        if (by_sbr) begin
-          wait_tag(root.req, tag);
-          root.req.free_tag(tag);
-        end
-        waited = 0;
-        while (model.pending_count(0, 0) != 0) begin
-          if (waited++ > 5000) model.report_lost();
-          @(tick);
-        end
-        drain();
-        if (by_sbr) bridge_wr(p, 15, control);
+        reset_answered(by_sbr, tag);
         env.ep[p].ack_turn_off = 1;
         env.ep[late].ack_turn_off = 1;
-        bring_back(MAX_PORTS'(1 << p));
+        reset_restore(p, by_sbr, control);
+        how = "link down";
+        if (by_sbr) how = "Secondary Bus Reset";
         $display("pme_reset: pass %0d, port %0d reset by %s: %0d PME_TO_Ack, upstream wire %0d %0d up %0d down",
-                 k, p, by_sbr ? "Secondary Bus Reset" : "link down",
+                 k, p, how,
                  msg_count(CODE_PME_TO_ACK) - acks, up_wire,
                  msg_count(CODE_ASSERT_INTA + 8'(up_wire)) - asserts,
                  msg_count(CODE_DEASSERT_INTA + 8'(up_wire)) - deasserts);
@@ -548,4 +595,290 @@
       if (model.port[p].link_state != LINK_L0)
         $fatal(1, "d3hot_l1: port %0d in state %0d back in D0 with ASPM off", p,
                model.port[p].link_state);
+    endtask
+
+    // L1 COORDINATION CASES
+    task link_down(int unsigned p);
+      model.port[p].link_enable = 0;
+      @(tick_neg);
+      forget_port(p);
+      wait_cycles(30);
+    endtask
+
+    // The answer of the other ports to a PME_Turn_Off, all but the listed ones
+    task wait_answers(bit [MAX_PORTS-1:0] silent, string what);
+      int unsigned waited = 0;
+      forever begin
+        bit answered = model.ack_pending;
+        for (int q = 1; q < NUM_PORTS; q++) if (!silent[q] && model.ack_owed[q]) answered = 0;
+        if (answered) break;
+        if (waited++ > 2000) $fatal(1, "[%0d] %s: the other ports never answered", cycle, what);
+        @(tick);
+      end
+    endtask
+
+    // A downstream link comes up around the cycle port 0 would ask for L1. The port
+    // BFM fails any upstream L1 request made while a downstream link is up and not in L1.
+    task test_pm_link_up();
+      int unsigned p = 1;
+      longint unsigned idle_at;
+      longint unsigned due;
+      longint unsigned up_at;
+      int unsigned hits = 0;
+      bit [31:0] value;
+      enumerate();
+      settle();
+      pm_partners(0, 3);
+      set_aspm(2'b10, 2'b10);
+      link_down(p);
+      wait_asleep(all_ports(), 300, "pm_link_up");
+      bridge_rd(0, 0, value);
+      idle_at = cycle;
+      while (model.port[0].pm_req != 2) begin
+        if (cycle > idle_at + 100) $fatal(1, "pm_link_up: port 0 made no L1 request");
+        @(tick);
+      end
+      due = cycle - idle_at;
+      for (int offset = 0; offset < due + 4; offset++) begin
+        wait_asleep(all_ports(), 300, "pm_link_up");
+        bridge_rd(0, 0, value);
+        idle_at = cycle;
+        wait_cycles(offset);
+        env.ep[p].reset();
+        model.port[p].link_enable = 1;
+        while (!model.port[p].link_up) @(tick);
+        up_at = cycle;
+        if (up_at + 4 >= idle_at + due && up_at <= idle_at + due + 1) hits++;
+        while (!port_ready(p)) @(tick);
+        wait_asleep(all_ports(), 300, "pm_link_up");
+        link_down(p);
+      end
+      $display("pm_link_up: L1 request after %0d idle cycles, %0d of %0d links came up near it",
+               due, hits, due + 4);
+      if (hits == 0) $fatal(1, "pm_link_up: no link came up near the upstream L1 request");
+      model.port[p].link_enable = 1;
+      bring_back(MAX_PORTS'(1 << p));
+    endtask
+
+    // A downstream link in L0 that owes a PME_TO_Ack goes down while the rest sleeps. Port 0
+    // must not ask for L1 before the acknowledgement is out, which the port BFM checks.
+    task test_pm_link_down();
+      int unsigned q = NUM_DSP;
+      int unsigned acks = msg_count(CODE_PME_TO_ACK);
+      enumerate();
+      settle();
+      pm_partners(0, 3);
+      set_aspm(2'b10, 2'b10);
+      bridge_wr(q, 22, 32'h0000_0000);
+      for (int offset = 0; offset < 16; offset++) begin
+        env.ep[q].ack_turn_off = 0;
+        model.port[0].send(make_msg(ROUTE_BCAST, CODE_PME_TURN_OFF, ROOT_ID));
+        wait_answers(MAX_PORTS'(1 << q), "pm_link_down");
+        drain();
+        wait_asleep(downstream_ports() & ~MAX_PORTS'(1 << q), 300, "pm_link_down");
+        wait_cycles(offset);
+        link_down(q);
+        acks++;
+        wait_acks(acks, 2000, "pm_link_down");
+        wait_asleep(all_ports(), 300, "pm_link_down");
+        env.ep[q].ack_turn_off = 1;
+        bring_back(MAX_PORTS'(1 << q));
+      end
+      wait_cycles(200);
+      expect_acks(acks, "pm_link_down");
+    endtask
+
+    // Port resets with no PME_Turn_Off outstanding, each behind writes to a stalled port 0
+    task test_pme_stray_reset();
+      int unsigned acks = msg_count(CODE_PME_TO_ACK);
+      enumerate();
+      settle();
+      for (int k = 0; k < 4; k++) begin
+        int unsigned p = (k % NUM_DSP) + 1;
+        bit by_sbr = (k % 2 == 1);
+        bit [31:0] control;
+        int unsigned tag;
+        bridge_rd(p, 15, control);
+        model.port[0].ready_pct = 0;
+        for (int w = 0; w < 3; w++)
+        mem_write(p, env.ep[p].req.id, HOST_LOW + 64'h1000 * k + 64'h200 * w, 128);
+        wait_idle_port(p);
+        reset_begin(p, by_sbr, control, tag);
+        wait_cycles(40);
+        model.port[0].ready_pct = 100;
+        reset_answered(by_sbr, tag);
+        wait_cycles(200);
+        expect_acks(acks, "pme_stray_reset");
+        reset_restore(p, by_sbr, control);
+      end
+      model.port[0].send(make_msg(ROUTE_BCAST, CODE_PME_TURN_OFF, ROOT_ID));
+      drain();
+      wait_cycles(200);
+      expect_acks(acks + 1, "pme_stray_reset");
+    endtask
+
+    // A port comes back up while its reset is still queued behind writes to a stalled port 0,
+    // then owes an answer to a PME_Turn_Off that its old reset must not give.
+    task test_pme_stale_marker();
+      int unsigned p = 1;
+      int unsigned acks = msg_count(CODE_PME_TO_ACK);
+      enumerate();
+      settle();
+      for (int k = 0; k < 2; k++) begin
+        bit by_sbr = (k == 1);
+        bit [31:0] control;
+        int unsigned tag;
+        int unsigned clear_tag;
+        bridge_rd(p, 15, control);
+        model.port[0].ready_pct = 0;
+        for (int w = 0; w < 3; w++) mem_write(p, env.ep[p].req.id, HOST_LOW + 64'h200 * w, 128);
+        wait_idle_port(p);
+        reset_begin(p, by_sbr, control, tag);
+        wait_cycles(20);
+        env.ep[p].reset();
+        env.ep[p].ack_turn_off = 0;
+        if (by_sbr) begin
+          get_tag(root.req, clear_tag);
+          model.port[0].send(make_cfg(1, 1, dn_target(p), 15, 4'hf, ROOT_ID, 10'(clear_tag),
+                                      byte_swap(control)));
+        end else begin
+          model.port[p].link_enable = 1;
+        end
+        while (!model.port_live(p)) @(tick);
+        wait_cycles(12);
+        model.port[0].send(make_msg(ROUTE_BCAST, CODE_PME_TURN_OFF, ROOT_ID));
+        wait_cycles(40);
+        model.port[0].ready_pct = 100;
+        if (by_sbr) begin
+          wait_tag(root.req, tag);
+          root.req.free_tag(tag);
+          wait_tag(root.req, clear_tag);
+          root.req.free_tag(clear_tag);
+        end
+        wait_answers(MAX_PORTS'(1 << p), "pme_stale_marker");
+        while (!port_ready(p) || model.pending_count(p, 0) != 0) @(tick);
+        wait_cycles(300);
+        expect_acks(acks, "pme_stale_marker");
+        model.port[p].send(make_msg(ROUTE_GATHER, CODE_PME_TO_ACK, env.ep[p].req.id));
+        acks++;
+        wait_acks(acks, 2000, "pme_stale_marker");
+        drain();
+        env.ep[p].ack_turn_off = 1;
+        enumerate();
+        settle();
+      end
+      wait_cycles(200);
+      expect_acks(acks, "pme_stale_marker");
+    endtask
+
+    // A port resets after PME_Turn_Off with its PM_PME still queued toward a stalled port 0.
+    // In the second half another port answers only after the reset.
+    task test_pme_reset_pme();
+      int unsigned acks = msg_count(CODE_PME_TO_ACK);
+      int unsigned pmes = msg_count(CODE_PM_PME);
+      enumerate();
+      settle();
+      for (int k = 0; k < 4; k++) begin
+        int unsigned p = (k % NUM_DSP) + 1;
+        int unsigned late = (p % NUM_DSP) + 1;
+        bit by_sbr = (k % 2 == 1);
+        bit late_answer = (k >= 2);
+        bit [31:0] control;
+        int unsigned tag;
+        bridge_rd(p, 15, control);
+        env.ep[p].ack_turn_off = 0;
+        if (late_answer) env.ep[late].ack_turn_off = 0;
+        model.port[0].send(make_msg(ROUTE_BCAST, CODE_PME_TURN_OFF, ROOT_ID));
+        wait_answers(late_answer ? MAX_PORTS'((1 << p) | (1 << late)) : MAX_PORTS'(1 << p),
+                     "pme_reset_pme");
+        wait_cycles(60);
+        model.port[0].ready_pct = 0;
+        model.port[p].send(make_msg(ROUTE_RC, CODE_PM_PME, env.ep[p].req.id));
+        wait_idle_port(p);
+        reset_begin(p, by_sbr, control, tag);
+        wait_cycles(40);
+        if (late_answer) begin
+          model.port[late].send(make_msg(ROUTE_GATHER, CODE_PME_TO_ACK, env.ep[late].req.id));
+          wait_cycles(40);
+        end
+        model.port[0].ready_pct = 100;
+        reset_answered(by_sbr, tag);
+        acks++;
+        pmes++;
+        wait_cycles(200);
+        expect_acks(acks, "pme_reset_pme");
+        if (msg_count(CODE_PM_PME) != pmes)
+          $fatal(1, "pme_reset_pme: %0d PM_PME at the root, expected %0d", msg_count(CODE_PM_PME),
+                 pmes);
+        env.ep[p].ack_turn_off = 1;
+        env.ep[late].ack_turn_off = 1;
+        reset_restore(p, by_sbr, control);
+      end
+    endtask
+
+    // A downstream link comes up after PME_Turn_Off was queued and owes nothing
+    task test_pme_late_up();
+      int unsigned p = 1;
+      int unsigned q = 2;
+      int unsigned acks = msg_count(CODE_PME_TO_ACK);
+      enumerate();
+      settle();
+      for (int k = 0; k < 2; k++) begin
+        link_down(q);
+        env.ep[p].ack_turn_off = 0;
+        model.port[0].send(make_msg(ROUTE_BCAST, CODE_PME_TURN_OFF, ROOT_ID));
+        wait_answers(MAX_PORTS'(1 << p), "pme_late_up");
+        wait_cycles(40 * k);
+        env.ep[q].reset();
+        model.port[q].link_enable = 1;
+        while (!port_ready(q)) @(tick);
+        wait_cycles(100);
+        expect_acks(acks, "pme_late_up");
+        model.port[p].send(make_msg(ROUTE_GATHER, CODE_PME_TO_ACK, env.ep[p].req.id));
+        acks++;
+        wait_acks(acks, 2000, "pme_late_up");
+        drain();
+        wait_cycles(200);
+        expect_acks(acks, "pme_late_up");
+        env.ep[p].ack_turn_off = 1;
+        enumerate();
+        settle();
+      end
+    endtask
+
+    // PME_Turn_Off from an awake root to sleeping downstream ports
+    task test_pme_wake();
+      int unsigned acks = msg_count(CODE_PME_TO_ACK);
+      longint unsigned worst = 0;
+      enumerate();
+      settle();
+      pm_partners(0, 3);
+      set_aspm(2'b00, 2'b10);
+      for (int k = 0; k < 8; k++) begin
+        tb_tlp turn_off = make_msg(ROUTE_BCAST, CODE_PME_TURN_OFF, ROOT_ID);
+        bit [MAX_PORTS-1:0] woken = '0;
+        drain();
+        wait_asleep(downstream_ports(), 300, "pme_wake");
+        if (k % 2 == 1) model.port[(k / 2) % NUM_DSP + 1].exit_delay_max = 40;
+        model.port[0].send(turn_off);
+        while (turn_off.head_cycle == 0) @(tick);
+        while (woken != downstream_ports()) begin
+          for (int p = 1; p < NUM_PORTS; p++) begin
+            if (!woken[p] && (model.port[p].pm_exit || !asleep(p))) begin
+              woken[p] = 1;
+              if (cycle - turn_off.head_cycle > worst) worst = cycle - turn_off.head_cycle;
+            end
+          end
+          if (cycle > turn_off.head_cycle + 100) $fatal(1, "pme_wake: a port never woke");
+          @(tick);
+        end
+        acks++;
+        wait_acks(acks, 2000, "pme_wake");
+        for (int p = 1; p < NUM_PORTS; p++) model.port[p].exit_delay_max = 4;
+      end
+      drain();
+      wait_cycles(200);
+      expect_acks(acks, "pme_wake");
+      $display("pme_wake: pm_exit seen at most %0d cycles after PME_Turn_Off entered port 0",
+               worst);
     endtask
