@@ -71,10 +71,43 @@ reset_link_down     a downstream link drops under traffic
 reset_sbr           Secondary Bus Reset under traffic
 reset_hot           upstream hot reset under traffic
 reset_core          ``rst_ni`` under traffic
+aer_4k              requests crossing a 4 KB boundary at every port: dropped,
+                    logged as Malformed TLP with the first error pointer and
+                    the header log, Device Status, and ERR_FATAL or
+                    ERR_NONFATAL with the bridge's ID as severity, mask,
+                    Device Control and SERR# Enable decide
+aer_enables         UR on posted and non-posted requests, malformed,
+                    unexpected completion and poisoned TLP at every port,
+                    with each reporting enable, SERR# Enable, mask, severity
+                    and advisory mask flipped from all on and from all off;
+                    RW1C clearing, sticky fields kept over hot reset and
+                    cleared by ``rst_ni``
+err_fwd             ERR_COR, ERR_NONFATAL and ERR_FATAL from below under
+                    random SERR# Enable bits, some replayed, Secondary Status
+acs_redirect        peer requests and completions (with and without RO) under
+                    every ACS control, spoofed requester IDs answered with CA
+                    or dropped and logged
+intx_multi          INTx from several ports on one upstream wire and on
+                    different wires, repeated and random changes
+intx_reset          a port reset releasing its wires behind its posted
+                    writes to port 0, with and without another port holding
+                    the same upstream wire
+regs_header         every macro of ``sw/tls_regs.h`` against the register
+                    section
 ==================  ==========================================================
 
 Each reset test sends a request in the first cycle the port accepts after
-the reset. ``dv/tests/cases/regression.list`` gives the seeds and builds of
+the reset.
+
+The error and interrupt tests count the messages the root receives, by
+requester ID and code, and compare them with what the register section and
+the interrupts section call for, worked out in the test itself, on top of the
+model's prediction of every message. They check the status bits, the first
+error pointer and the header log against the TLP they sent. ``regs_header``
+compiles ``dv/tb/tb_tls_regs.c`` into the testbench. That file lists the
+header's macros by name (the function-like ones with sample arguments), and
+the test compares each value with one typed from the register section. A
+macro added to the header is checked only once it is added to that list. ``dv/tests/cases/regression.list`` gives the seeds and builds of
 every run. The main tests run in the default build and with two downstream
 ports. Smoke, enumeration and random traffic also run with eight downstream
 ports and with 128-byte and 512-byte payloads.

@@ -273,6 +273,7 @@ package tb_tls_agent_pkg;
     tb_memory mem;
     int unsigned split_pct;
     int unsigned max_payload;
+    int unsigned msgs[bit [23:0]];  // messages received, by requester ID and code
 
     function new(tb_port_ctl port_ctl);
       ctl = port_ctl;
@@ -292,7 +293,10 @@ package tb_tls_agent_pkg;
           split_read(t, 16'h0000, mem, max_payload, split_pct, out);
           foreach (out[i]) ctl.send(out[i]);
         end
-        K_MSG, K_MSGD: ;
+        K_MSG, K_MSGD: begin
+          bit [23:0] key = {t.requester_id(), t.msg_code()};
+          msgs[key] = msgs.exists(key) ? msgs[key] + 1 : 1;
+        end
         default: $fatal(1, "[%0d] root: no handler for %s", cycle, t.describe());
       endcase
     endfunction

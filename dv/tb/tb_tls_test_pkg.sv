@@ -25,6 +25,11 @@ package tb_tls_test_pkg;
   longint unsigned up_l1_requests;
   longint unsigned up_l1_worst;
 
+  // Macros of the register header, by name
+  import "DPI-C" function int tb_regs_count();
+  import "DPI-C" function string tb_regs_name(input int index);
+  import "DPI-C" function int tb_regs_value(input int index);
+
   class tb_test;
     string test_name;
     tb_model model;
@@ -1294,13 +1299,14 @@ package tb_tls_test_pkg;
       mem_read(0, root.req, bar0[1] + 64'h80, 32);
     endtask
 
+`include "tb_tls_tests_errors.svh"
 
     task run();
       wait_cycles(3);
       // partner credits are advertised at link up, so finite ones are chosen before reset
       case (test_name)
         "random", "power_refuse": random_knobs(1);
-        "intx_pulse": model.port[0].set_partner_credits(4, 64, 4, 4, 8, 128);
+        "intx_pulse", "intx_reset": model.port[0].set_partner_credits(4, 64, 4, 4, 8, 128);
         "order_np": begin
           model.port[0].set_partner_credits(8, 64, 2, 2, 8, 64);
           model.port[1].set_partner_credits(8, 64, 2, 2, 8, 64);
@@ -1333,6 +1339,13 @@ package tb_tls_test_pkg;
         "reset_sbr": test_reset_sbr();
         "reset_hot": test_reset_hot();
         "reset_core": test_reset_core();
+        "aer_4k": test_aer_4k();
+        "aer_enables": test_aer_enables();
+        "err_fwd": test_err_fwd();
+        "acs_redirect": test_acs_redirect();
+        "intx_multi": test_intx_multi();
+        "intx_reset": test_intx_reset();
+        "regs_header": test_regs_header();
         default: $fatal(1, "no test named %s", test_name);
       endcase
       finish_test();
