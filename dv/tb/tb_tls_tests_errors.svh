@@ -410,6 +410,36 @@
     endtask
 
     // Sticky AER fields survive a hot reset and are cleared by rst_ni
+    // Later errors keep the first one's pointer and log until its status bit is cleared
+    task first_error_check(int unsigned s);
+      tb_tlp first;
+      tb_tlp masked;
+      tb_tlp t;
+      string what = $sformatf("aer_enables first error at port %0d", s);
+      bridge_wr(s, REG_UNC_MASK, 32'h0010_0000);
+      settle();
+      inject(INJECT_UR_POSTED, s, masked);
+      inject(INJECT_MALFORMED, s, first);
+      inject(INJECT_UNEXPECTED, s, t);
+      inject(INJECT_POISONED, s, t);
+      quiet();
+      check_aer_log(s, 18, first, what);
+
+      // clearing another bit changes nothing, clearing the named one frees the log
+      bridge_wr(s, REG_UNC_STATUS, 32'h0011_0000);
+      inject(INJECT_UNEXPECTED, s, t);
+      quiet();
+      check_aer_log(s, 18, first, what);
+      bridge_wr(s, REG_UNC_STATUS, 32'h0004_0000);
+      bridge_wr(s, REG_UNC_MASK, 32'h0);
+      settle();
+      inject(INJECT_UNEXPECTED, s, first);
+      inject(INJECT_UR_POSTED, s, t);
+      quiet();
+      check_aer_log(s, 16, first, what);
+      clear_errors(s);
+    endtask
+
     // Bus numbers of the upstream bridge only, so enumeration logs nothing before the check
     task open_switch_bus();
       cfg_wr(up_target(), 6, {8'h0, 8'hff, SWITCH_BUS, UP_BUS}, 0);
@@ -505,6 +535,7 @@
         end
       end
       clear_all_errors();
+      for (int s = 0; s < NUM_PORTS; s++) first_error_check(s);
       $display("aer_enables: %0d ERR_COR, %0d ERR_NONFATAL, %0d ERR_FATAL received", reported[0],
                reported[1], reported[2]);
       if (reported[0] == 0 || reported[1] == 0 || reported[2] == 0)
