@@ -1299,7 +1299,7 @@ package tb_tls_test_pkg;
       mem_read(0, root.req, bar0[1] + 64'h80, 32);
     endtask
 
-`include "tb_tls_tests_errors.svh"
+    `include "tb_tls_tests_errors.svh"
 
     task run();
       wait_cycles(3);

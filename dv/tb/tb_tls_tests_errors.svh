@@ -1,4 +1,4 @@
-// Error, ACS, interrupt and message tests of the switch, included inside class tb_test.
+    // Error, ACS, interrupt and message tests of the switch, included inside class tb_test.
 
     // ERROR INJECTION
     typedef enum int {
@@ -87,8 +87,15 @@
 
     task check_value(string what, bit [31:0] seen, bit [31:0] expected, bit [31:0] mask = '1);
       if (((seen ^ expected) & mask) != 0)
-        $fatal(1, "[%0d] %s: read %08h, expected %08h under mask %08h", cycle, what, seen, expected,
-               mask);
+        $fatal(
+            1,
+            "[%0d] %s: read %08h, expected %08h under mask %08h",
+            cycle,
+            what,
+            seen,
+            expected,
+            mask
+        );
     endtask
 
     // A memory request at port s crossing a 4 KB boundary, three- or four-dword header
@@ -122,8 +129,16 @@
       bit [15:0] rid = agent_rid(s);
       case (kind)
         INJECT_UR_POSTED: begin
-          t = make_mem(1, ((s == 0) ? 64'hc000_0000 : bar0[s]) + offset, 1, 4'hf, 4'h0, rid, 0,
-                       '{random_dw()});
+          t = make_mem(
+              1,
+              ((s == 0) ? 64'hc000_0000 : bar0[s]) + offset,
+              1,
+              4'hf,
+              4'h0,
+              rid,
+              0,
+              '{random_dw()}
+          );
           model.port[s].send(t);
         end
         INJECT_UR_READ: begin
@@ -136,8 +151,11 @@
         end
         INJECT_MALFORMED: cross_4k(s, chance(70), t);
         INJECT_UNEXPECTED: begin
-          bit [15:0] target = (s == 0) ? {8'hfe, 8'(rand_range(0, 255))} :
-              bridge_rid(rand_range(0, NUM_DSP));
+          bit [15:0] target = (s == 0) ? {8'hfe, 8'(rand_range(
+              0, 255
+          ))} : bridge_rid(
+              rand_range(0, NUM_DSP)
+          );
           t = make_cpl(STATUS_SC, rid, target, 10'(rand_range(0, 1023)), 4, 0, '{random_dw()});
           model.port[s].send(t);
         end
@@ -158,13 +176,11 @@
       if (!value[number])
         $fatal(1, "[%0d] %s: bridge %0d status %08h lacks bit %0d", cycle, what, p, value, number);
       bridge_rd(p, REG_AER_CTL, value);
-      check_value($sformatf("%s: bridge %0d first error pointer", what, p), value, number,
-                  32'h1f);
+      check_value($sformatf("%s: bridge %0d first error pointer", what, p), value, number, 32'h1f);
       for (int i = 0; i < 4; i++) begin
         bridge_rd(p, REG_HDR_LOG + i, value);
         if (i < t.dw.size())
-          check_value($sformatf("%s: bridge %0d header log dword %0d", what, p, i), value,
-                      t.dw[i]);
+          check_value($sformatf("%s: bridge %0d header log dword %0d", what, p, i), value, t.dw[i]);
       end
     endtask
 
@@ -206,8 +222,8 @@
       bit [31:0] value;
       severity[number] = c.fatal;
       bridge_wr(p, REG_DEV_CTL, dev_ctl_value({c.ur_en, c.fatal_en, c.nonfatal_en, c.cor_en}));
-      bridge_wr(p, REG_COMMAND, COMMAND_ENABLES | (32'(c.serr_en) << 8) |
-                (32'(c.parity_resp && p == 0) << 6));
+      bridge_wr(p, REG_COMMAND,
+                COMMAND_ENABLES | (32'(c.serr_en) << 8) | (32'(c.parity_resp && p == 0) << 6));
       bridge_rd(p, REG_BRIDGE_CTL, value);
       value[16] = c.parity_resp && p != 0;
       bridge_wr(p, REG_BRIDGE_CTL, value);
@@ -475,8 +491,9 @@
       for (int p = 0; p < NUM_PORTS; p++) begin
         for (int r = 0; r < 10; r++) begin
           bridge_rd(p, REG_UNC_STATUS + r, value);
-          check_value($sformatf("aer_enables: bridge %0d dword %0d after hot reset", p,
-                                REG_UNC_STATUS + r), value, kept[p][r]);
+          check_value($sformatf(
+                      "aer_enables: bridge %0d dword %0d after hot reset", p, REG_UNC_STATUS + r),
+                      value, kept[p][r]);
         end
         bridge_rd(p, REG_DEV_CTL, value);
         check_value($sformatf("aer_enables: bridge %0d Device Status after hot reset", p), value,
@@ -493,8 +510,9 @@
       for (int p = 0; p < NUM_PORTS; p++) begin
         for (int r = 0; r < 10; r++) begin
           bridge_rd(p, REG_UNC_STATUS + r, value);
-          check_value($sformatf("aer_enables: bridge %0d dword %0d after rst_ni", p,
-                                REG_UNC_STATUS + r), value,
+          check_value($sformatf(
+                      "aer_enables: bridge %0d dword %0d after rst_ni", p, REG_UNC_STATUS + r),
+                      value,
                       (REG_UNC_STATUS + r == REG_UNC_SEVERITY) ? UNC_SEVERITY_RESET :
                       (REG_UNC_STATUS + r == REG_COR_MASK) ? 32'h0000_2000 : 32'h0);
         end
@@ -519,7 +537,7 @@
         report_cfg_t on;
         report_cfg_t off;
         bit default_fatal = UNC_SEVERITY_RESET[aer_bit(kinds[k])];
-        on = '{1, 1, 1, 1, 1, 0, default_fatal, 0, 0};
+        on  = '{1, 1, 1, 1, 1, 0, default_fatal, 0, 0};
         off = '{0, 0, 0, 0, 0, 1, default_fatal, 1, 0};
         report_case(kinds[k], step++ % NUM_PORTS, on);
         report_case(kinds[k], step++ % NUM_PORTS, off);
@@ -529,8 +547,17 @@
         end
         for (int n = 0; n < 4; n++) begin
           report_cfg_t c;
-          c = '{chance(50), chance(50), chance(50), chance(50), chance(50), chance(30), chance(50),
-                chance(50), 0};
+          c = '{
+              chance(50),
+              chance(50),
+              chance(50),
+              chance(50),
+              chance(50),
+              chance(30),
+              chance(50),
+              chance(50),
+              0
+          };
           report_case(kinds[k], rand_range(0, NUM_DSP), c);
         end
       end
@@ -545,7 +572,7 @@
 
     // ERROR MESSAGES FROM BELOW
     task test_err_fwd();
-      bit [7:0] codes[3] = '{CODE_ERR_COR, CODE_ERR_NONFATAL, CODE_ERR_FATAL};
+      bit [ 7:0] codes [3] = '{CODE_ERR_COR, CODE_ERR_NONFATAL, CODE_ERR_FATAL};
       bit [31:0] value;
       enumerate();
       settle();
@@ -571,8 +598,17 @@
         model.port[s].send(t);
         quiet();
         if (root_msgs(rid, code) - earlier != 32'(forward))
-          $fatal(1, "[%0d] err_fwd: %02h from port %0d forwarded %0d times, expected %0d", cycle,
-                 code, s, root_msgs(rid, code) - earlier, forward);
+          $fatal(
+              1,
+              "[%0d] err_fwd: %02h from port %0d forwarded %0d times, expected %0d",
+              cycle,
+              code,
+              s,
+              root_msgs(
+                  rid, code
+              ) - earlier,
+              forward
+          );
         bridge_rd(s, REG_SEC_STATUS, value);
         bridge_rd(s, REG_COMMAND, value);
         if (chance(50)) bridge_wr(s, REG_SEC_STATUS, random_dw() & 32'hc900_0000, 4'b1000);
@@ -611,8 +647,9 @@
 
         // completions to the peer's requester, with and without RO
         for (int ro = 0; ro < 2; ro++) begin
-          tb_tlp c = make_cpl(STATUS_SC, r.id, env.ep[q].req.id, 10'(rand_range(0, 1023)), 4, 0,
-                              '{random_dw()});
+          tb_tlp c = make_cpl(
+              STATUS_SC, r.id, env.ep[q].req.id, 10'(rand_range(0, 1023)), 4, 0, '{random_dw()}
+          );
           c.set_attr(1'(ro), 0, 0);
           if (ctl[2] && !ro) want_root++;
           else want_peer++;
@@ -656,8 +693,9 @@
       bit [31:0] value;
       bridge_rd(p, REG_UNC_STATUS, value);
       if (!value[21])
-        $fatal(1, "[%0d] acs_redirect: bridge %0d status %08h without ACS Violation", cycle, p,
-               value);
+        $fatal(
+            1, "[%0d] acs_redirect: bridge %0d status %08h without ACS Violation", cycle, p, value
+        );
       for (int r = REG_AER_CTL; r < REG_AER_CTL + 5; r++) bridge_rd(p, r, value);
     endtask
 
@@ -692,12 +730,12 @@
       return level;
     endfunction
 
-    int unsigned intx_assert_base[4];
+    int unsigned intx_assert_base  [4];
     int unsigned intx_deassert_base[4];
 
     task intx_snapshot();
       for (int u = 0; u < 4; u++) begin
-        intx_assert_base[u] = root_msgs(bridge_rid(0), CODE_ASSERT_INTA + 8'(u));
+        intx_assert_base[u]   = root_msgs(bridge_rid(0), CODE_ASSERT_INTA + 8'(u));
         intx_deassert_base[u] = root_msgs(bridge_rid(0), CODE_DEASSERT_INTA + 8'(u));
       end
     endtask
@@ -706,23 +744,32 @@
     task intx_expect(bit [3:0] earlier, string what);
       bit [3:0] after = intx_upstream();
       for (int u = 0; u < 4; u++) begin
-        int unsigned asserts = root_msgs(bridge_rid(0), CODE_ASSERT_INTA + 8'(u)) -
-            intx_assert_base[u];
-        int unsigned deasserts = root_msgs(bridge_rid(0), CODE_DEASSERT_INTA + 8'(u)) -
-            intx_deassert_base[u];
+        int unsigned asserts = root_msgs(
+            bridge_rid(0), CODE_ASSERT_INTA + 8'(u)
+        ) - intx_assert_base[u];
+        int unsigned deasserts = root_msgs(
+            bridge_rid(0), CODE_DEASSERT_INTA + 8'(u)
+        ) - intx_deassert_base[u];
         if (asserts != 32'(!earlier[u] && after[u]) || deasserts != 32'(earlier[u] && !after[u]))
-          $fatal(1, "[%0d] %s: upstream wire %0d went %0d to %0d with %0d asserts, %0d deasserts",
-                 cycle, what, u, earlier[u], after[u], asserts, deasserts);
+          $fatal(
+              1,
+              "[%0d] %s: upstream wire %0d went %0d to %0d with %0d asserts, %0d deasserts",
+              cycle,
+              what,
+              u,
+              earlier[u],
+              after[u],
+              asserts,
+              deasserts
+          );
       end
       intx_snapshot();
     endtask
 
     task intx_send(int unsigned p, int unsigned x, bit level);
-      model.port[p].send(make_msg(
-                         ROUTE_LOCAL,
-                         (level ? CODE_ASSERT_INTA : CODE_DEASSERT_INTA) + 8'(x),
-                         agent_rid(p)
-                         ));
+      model.port[p].send(
+          make_msg(
+          ROUTE_LOCAL, (level ? CODE_ASSERT_INTA : CODE_DEASSERT_INTA) + 8'(x), agent_rid(p)));
       intx_wire[p][x] = level;
     endtask
 
@@ -772,7 +819,7 @@
       for (int n = 0; n < 40; n++)
         intx_step(rand_range(1, NUM_DSP), rand_range(0, 3), chance(50), "intx_multi random");
       for (int p = 1; p < NUM_PORTS; p++)
-      for (int x = 0; x < 4; x++) if (intx_wire[p][x]) intx_step(p, x, 0, "intx_multi release");
+        for (int x = 0; x < 4; x++) if (intx_wire[p][x]) intx_step(p, x, 0, "intx_multi release");
     endtask
 
     // A port reset releases the port's wires behind its posted writes to port 0
@@ -794,7 +841,7 @@
         // writes held at port 0 by its partner, then the link drops
         model.port[0].hold_until = cycle + 400;
         for (int w = 0; w < 6; w++)
-          mem_write(p, agent_rid(p), HOST_LOW + 64'h1_0000 * p + 64'h400 * w, MPS_BYTES);
+        mem_write(p, agent_rid(p), HOST_LOW + 64'h1_0000 * p + 64'h400 * w, MPS_BYTES);
         while (!model.port[p].idle()) @(tick);
         wait_cycles(rand_range(0, 10));
         model.port[p].link_enable = 0;
@@ -1028,8 +1075,8 @@
       want_bit("TLS_AER_UNC_MALFORMED", 18);
       want_bit("TLS_AER_UNC_UNSUPPORTED", 20);
       want_bit("TLS_AER_UNC_ACS", 21);
-      want("TLS_AER_UNC_IMPLEMENTED", (1 << 12) | (1 << 15) | (1 << 16) | (1 << 17) | (1 << 18) |
-           (1 << 20) | (1 << 21));
+      want("TLS_AER_UNC_IMPLEMENTED",
+           (1 << 12) | (1 << 15) | (1 << 16) | (1 << 17) | (1 << 18) | (1 << 20) | (1 << 21));
       want("TLS_AER_UNC_SEVERITY_RESET", (1 << 17) | (1 << 18));
       want("TLS_AER_COR_STATUS", 'h110);
       want("TLS_AER_COR_MASK", 'h114);
