@@ -92,6 +92,12 @@ intx_multi          INTx from several ports on one upstream wire and on
 intx_reset          a port reset releasing its wires behind its posted
                     writes to port 0, with and without another port holding
                     the same upstream wire
+msi                 the slot event of every downstream bridge with its MSI
+                    address (32 and 64 bits) and data, each of the five
+                    enables off and then on again with the event pending, and
+                    no MSI from the upstream bridge
+err_merge           errors of two kinds repeated at every bridge while port 0
+                    has no posted credits, one message of each kind sent
 regs_header         every macro of ``sw/tls_regs.h`` against the register
                     section
 ==================  ==========================================================

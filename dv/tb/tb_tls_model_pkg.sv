@@ -227,10 +227,11 @@ package tb_tls_model_pkg;
         13: return 32'h0000_0040;
         16: return 32'h0003_4801;
         17: return 32'h0000_0008;
-        18: return up ? 32'h0052_8410 : 32'h0062_8410;
+        18: return up ? 32'h0052_8410 : 32'h0162_8410;
         19: return 32'h0000_8020 | $clog2(MPS_BYTES / 128);
         20: return 32'h0000_2810;
         21: return up ? 32'h0041_3c84 : {port[7:0], 24'h51_3c44};
+        23: return up ? 32'h0 : 32'h0004_0060 | (32'(port) << 19);
         29: return 32'h0000_001e;
         30: return 32'h0000_0004;
         33: return 32'h0080_0005;
@@ -283,6 +284,7 @@ package tb_tls_model_pkg;
         17: return 32'h0000_0103;
         20: return 32'h0000_79ff;
         22: return 32'h0000_00c3;
+        24: return up ? 32'h0 : 32'h0000_1020;
         30: return 32'h0000_000f;
         33: return 32'h0071_0000;
         34: return 32'hffff_fffc;
@@ -301,8 +303,9 @@ package tb_tls_model_pkg;
     function bit [31:0] rw1c_mask(int r);
       case (r)
         1: return 32'hc900_0000;
-        7: return 32'h8900_0000;
+        7: return 32'hc900_0000;
         20: return 32'h000f_0000;
+        24: return up ? 32'h0 : 32'h0100_0000;
         65: return 32'h0037_9000;
         68: return 32'h0000_2000;
         default: return 32'h0;
@@ -348,7 +351,7 @@ package tb_tls_model_pkg;
       return regs[1][2];
     endfunction
     function bit serr_en();
-      return regs[1][8];
+      return regs[15][17];
     endfunction
     function bit [7:0] pri_bus();
       return regs[6][7:0];
@@ -462,6 +465,9 @@ package tb_tls_model_pkg;
     // Register state before the most recent write that routing sees, for downstream decode.
     tb_bridge shadow[MAX_PORTS];
     longint unsigned last_write_cycle;
+    bit link_prev[MAX_PORTS];  // link_up one cycle earlier, zero during the core reset
+    bit msi_cond[MAX_PORTS];
+    longint unsigned msis;
 
     function new();
       for (int p = 0; p < MAX_PORTS; p++) begin
@@ -471,10 +477,13 @@ package tb_tls_model_pkg;
         ack_owed[p] = 0;
         live_prev[p] = 0;
         live_change[p] = 0;
+        link_prev[p] = 0;
+        msi_cond[p] = 0;
         for (int x = 0; x < 4; x++) intx_port[p][x] = 0;
       end
       for (int x = 0; x < 4; x++) intx_up[x] = 0;
       ack_pending = 0;
+      msis = 0;
       matched = 0;
       generated = 0;
       lat_count = 0;
@@ -518,7 +527,9 @@ package tb_tls_model_pkg;
         bridge[p].captured_bus = 0;
         bridge[p].captured_dev = 0;
         shadow[p].reset(with_sticky);
-        ack_owed[p] = 0;
+        ack_owed[p]  = 0;
+        link_prev[p] = 0;
+        msi_cond[p]  = 0;
         for (int x = 0; x < 4; x++) intx_port[p][x] = 0;
         foreach (pend[p][i]) begin
           pend[p][i].optional = 1;
@@ -541,6 +552,7 @@ package tb_tls_model_pkg;
         value[29] = (p != 0) && up_now;
         mask[27] = 1'b0;
       end
+      if (r == 24 && p != 0) value[22] = port[p].link_up;
       return value;
     endfunction
 
@@ -552,6 +564,27 @@ package tb_tls_model_pkg;
       bridge[p].write(r, be, data);
       if (p == 0 && bridge[0].sbr())
         for (int q = 1; q < NUM_PORTS; q++) bridge[q].reset_non_sticky();
+      for (int q = 1; q < NUM_PORTS; q++) update_msi(q);
+    endfunction
+
+    // MSI
+    // One MSI when the condition of the interrupt section rises, merged with one not yet sent
+    function void update_msi(int unsigned p);
+      tb_bridge b = bridge[p];
+      bit cond = b.regs[33][16] && b.bus_master() && b.regs[17][1:0] == 2'b00 && b.regs[24][5] &&
+          b.regs[24][12] && b.regs[24][24];
+      if (cond && !msi_cond[p]) begin
+        bit [63:0] addr = {b.regs[35], b.regs[34][31:2], 2'b00};
+        bit [15:0] data = b.regs[36][15:0];
+        tb_tlp m = make_mem(
+            1, addr, 1, 4'hf, 4'h0, bridge_id(p), 10'h0, '{{data[7:0], data[15:8], 16'h0}}
+        );
+        bit merged = generated_pending(m);
+        tb_expect e = expect_tlp(m, 0, GEN_SRC, null, 0);
+        e.optional = merged;
+        msis++;
+      end
+      msi_cond[p] = cond;
     endfunction
 
     // ERROR LOGGING
@@ -604,7 +637,7 @@ package tb_tls_model_pkg;
         b.regs[status_reg][31] = 1'b1;
         if (parity_resp) b.regs[status_reg][24] = 1'b1;
       end
-      if (code == E_CA) b.regs[status_reg][27] = 1'b1;
+      if (code == E_CA || (code == E_ACS && nonposted)) b.regs[status_reg][27] = 1'b1;
 
       // error messages
       serr = b.regs[1][8];
@@ -621,7 +654,16 @@ package tb_tls_model_pkg;
 
     function void gen_err_msg(int unsigned p, bit [7:0] code);
       tb_tlp m = make_msg(ROUTE_RC, code, bridge_id(p));
-      void'(expect_tlp(m, 0, GEN_SRC, null, 0));
+      bit merged = generated_pending(m);
+      tb_expect e = expect_tlp(m, 0, GEN_SRC, null, 0);
+      e.optional = merged;
+    endfunction
+
+    // A generated TLP like this one that has not left yet, which a new request may merge into
+    function bit generated_pending(tb_tlp t);
+      foreach (pend[0][i])
+      if (pend[0][i].src == GEN_SRC && !pend[0][i].optional && pend[0][i].tlp.dw == t.dw) return 1;
+      return 0;
     endfunction
 
     // PREDICTIONS
@@ -720,6 +762,14 @@ package tb_tls_model_pkg;
 
     // Called every cycle to note when a downstream port goes down or comes back
     function void track_liveness();
+      for (int p = 1; p < NUM_PORTS; p++) begin
+        // a change while the upstream Secondary Bus Reset holds the bridge is lost
+        if (port[p].link_up != link_prev[p] && !bridge[0].sbr()) begin
+          bridge[p].regs[24][24] = 1'b1;
+          update_msi(p);
+        end
+        link_prev[p] = port[p].link_up;
+      end
       for (int p = 1; p < NUM_PORTS; p++) begin
         bit live = port_live(p);
         if (live != live_prev[p]) begin
@@ -906,10 +956,15 @@ package tb_tls_model_pkg;
       case (t.msg_route())
         ROUTE_RC: begin
           if (s == 0) log_error(0, E_UR, t);
-          else if (code inside {CODE_ERR_COR, CODE_ERR_NONFATAL, CODE_ERR_FATAL} &&
-                   !bridge[s].serr_en())
-            drops[E_NONE]++;
-          else forward(t, 0);
+          else begin
+            if (code inside {CODE_ERR_NONFATAL, CODE_ERR_FATAL} && t.fmt() == 3'b001 && !t.ep() &&
+                !dry)
+              bridge[s].regs[7][30] = 1'b1;
+            if (code inside {CODE_ERR_COR, CODE_ERR_NONFATAL, CODE_ERR_FATAL} &&
+                !bridge[s].serr_en())
+              drops[E_NONE]++;
+            else forward(t, 0);
+          end
         end
         ROUTE_ADDR: route_address(t);
         ROUTE_ID: route_id(t);
@@ -974,9 +1029,25 @@ package tb_tls_model_pkg;
           tb_tlp m = make_msg(
               ROUTE_LOCAL, level ? (CODE_ASSERT_INTA + u) : (CODE_DEASSERT_INTA + u), up_id()
           );
+          intx_cancel(u);
           intx_up[u] = level;
           void'(expect_tlp(m, 0, s, null, 1));
         end
+      end
+    endfunction
+
+    // A third change of an upstream wire cancels the two still waiting, so those may not appear
+    function void intx_cancel(int unsigned u);
+      int waiting[$];
+      foreach (pend[0][i]) begin
+        tb_tlp t = pend[0][i].tlp;
+        if (!pend[0][i].optional && t.is_msg() && t.msg_route() == ROUTE_LOCAL &&
+            (t.msg_code() == CODE_ASSERT_INTA + 8'(u) || t.msg_code() == CODE_DEASSERT_INTA + 8'(u)))
+          waiting.push_back(i);
+      end
+      if (waiting.size() >= 2) begin
+        pend[0][waiting[0]].optional = 1;
+        pend[0][waiting[1]].optional = 1;
       end
     endfunction
 

@@ -1024,6 +1024,7 @@ package tb_tls_test_pkg;
 
       // error messages from below pass only with SERR# Enable
       bridge_wr(1, 1, 32'h0000_0107);
+      bridge_wr(1, 15, 32'h0002_0000);
       settle();
       model.port[1].send(make_msg(ROUTE_RC, CODE_ERR_NONFATAL, env.ep[1].req.id));
       model.port[2].send(make_msg(ROUTE_RC, CODE_ERR_COR, env.ep[2].req.id));
@@ -1306,7 +1307,8 @@ package tb_tls_test_pkg;
       // partner credits are advertised at link up, so finite ones are chosen before reset
       case (test_name)
         "random", "power_refuse": random_knobs(1);
-        "intx_pulse", "intx_reset": model.port[0].set_partner_credits(4, 64, 4, 4, 8, 128);
+        "intx_pulse", "intx_reset", "err_merge":
+        model.port[0].set_partner_credits(4, 64, 4, 4, 8, 128);
         "order_np": begin
           model.port[0].set_partner_credits(8, 64, 2, 2, 8, 64);
           model.port[1].set_partner_credits(8, 64, 2, 2, 8, 64);
@@ -1345,6 +1347,8 @@ package tb_tls_test_pkg;
         "acs_redirect": test_acs_redirect();
         "intx_multi": test_intx_multi();
         "intx_reset": test_intx_reset();
+        "msi": test_msi();
+        "err_merge": test_err_merge();
         "regs_header": test_regs_header();
         default: $fatal(1, "no test named %s", test_name);
       endcase

@@ -860,6 +860,159 @@
       intx_step(other, (p - other) % 4, 0, "intx_reset release");
     endtask
 
+    // MSI
+    // Link of port p down and up again, a Data Link Layer State Changed event each way
+    task toggle_link(int unsigned p);
+      model.port[p].link_enable = 0;
+      @(tick_neg);
+      forget_port(p);
+      wait_cycles(rand_range(20, 40));
+      env.ep[p].reset();
+      model.port[p].link_enable = 1;
+      while (!port_ready(p)) @(tick);
+      quiet();
+    endtask
+
+    function bit [31:0] msi_payload(bit [15:0] data);
+      return {data[7:0], data[15:8], 16'h0};
+    endfunction
+
+    task msi_case(int unsigned p, bit [63:0] addr, bit [15:0] data, string what);
+      bit [31:0] value;
+      longint unsigned msis = model.msis;
+      bit [7:0] fill = 8'(~data[7:0]);
+      // a known pattern where the MSI lands, so the write is seen in the root's memory
+      for (int b = 0; b < 4; b++) root.mem.bytes[addr+b] = fill;
+      toggle_link(p);
+      bridge_rd(p, REG_SLOT_CTL, value);
+      bridge_rd(p, REG_MSI_CTL, value);
+      if (model.msis != msis) begin
+        bit [31:0] seen = root.mem.read_dw(addr);
+        check_value({what, ": MSI data at the root"}, seen, msi_payload(data));
+      end else if (root.mem.read_byte(addr) != fill) begin
+        $fatal(1, "[%0d] %s: memory at %0h written without an MSI predicted", cycle, what, addr);
+      end
+    endtask
+
+    task test_msi();
+      bit [31:0] value;
+      longint unsigned start = model.msis;
+      enumerate();
+      settle();
+      for (int p = 1; p < NUM_PORTS; p++) begin
+        bit [63:0] addr = HOST_LOW + 64'h80_0000 + 64'h100 * p;
+        bit [15:0] data = 16'(random_dw());
+        string what = $sformatf("msi bridge %0d", p);
+        if (p % 2 == 0) addr = HOST_HIGH + 64'h80_0000 + 64'h100 * p;
+        bridge_wr(p, REG_MSI_ADDR, addr[31:0]);
+        bridge_wr(p, REG_MSI_UPPER, addr[63:32]);
+        bridge_wr(p, REG_MSI_DATA, {16'(random_dw()), data});
+        bridge_wr(p, REG_SLOT_CTL, 32'h0100_0000);
+        bridge_wr(p, REG_SLOT_CTL, 32'h0000_1020);
+        bridge_wr(p, REG_MSI_CTL, 32'h0001_0000, 4'b0100);
+        quiet();
+        for (int r = 16; r < 37; r++) bridge_rd(p, r, value);
+
+        // enabled: an MSI for the change, merged across down and up
+        msi_case(p, addr, data, what);
+        bridge_wr(p, REG_SLOT_CTL, 32'h0100_1020);
+        quiet();
+        msi_case(p, addr, data, what);
+
+        // each condition off in turn
+        for (int off = 0; off < 5; off++) begin
+          bridge_wr(p, REG_SLOT_CTL, 32'h0100_1020);
+          case (off)
+            0: bridge_wr(p, REG_MSI_CTL, 32'h0000_0000, 4'b0100);
+            1: bridge_wr(p, REG_COMMAND, COMMAND_ENABLES & ~32'h4);
+            2: bridge_wr(p, 17, 32'h0000_0003);
+            3: bridge_wr(p, REG_SLOT_CTL, 32'h0000_1000);
+            default: bridge_wr(p, REG_SLOT_CTL, 32'h0000_0020);
+          endcase
+          quiet();
+          msi_case(p, addr, data, $sformatf("%s, condition %0d off", what, off));
+
+          // the condition back on with the event pending sends the MSI then
+          case (off)
+            0: bridge_wr(p, REG_MSI_CTL, 32'h0001_0000, 4'b0100);
+            1: bridge_wr(p, REG_COMMAND, COMMAND_ENABLES);
+            2: bridge_wr(p, 17, 32'h0000_0000);
+            default: bridge_wr(p, REG_SLOT_CTL, 32'h0000_1020);
+          endcase
+          quiet();
+          bridge_rd(p, REG_SLOT_CTL, value);
+        end
+        bridge_wr(p, REG_MSI_CTL, 32'h0000_0000, 4'b0100);
+        bridge_wr(p, REG_SLOT_CTL, 32'h0100_0000);
+        enumerate();
+        settle();
+      end
+
+      // two link events and five enables returned per bridge, one MSI each
+      $display("msi: %0d MSIs predicted", model.msis - start);
+      if (model.msis - start != 7 * NUM_DSP)
+        $fatal(
+            1, "msi: %0d MSIs predicted, the test calls for %0d", model.msis - start, 7 * NUM_DSP
+        );
+
+      // the upstream bridge sends none
+      bridge_wr(0, REG_MSI_ADDR, HOST_LOW[31:0] + 32'h80_0000);
+      bridge_wr(0, REG_MSI_DATA, random_dw());
+      bridge_wr(0, REG_SLOT_CTL, 32'h0100_1020);
+      bridge_wr(0, REG_MSI_CTL, 32'h0001_0000, 4'b0100);
+      quiet();
+      for (int r = 16; r < 37; r++) bridge_rd(0, r, value);
+      mem_write(1, agent_rid(1), HOST_LOW + 64'h40, 16);
+      mem_read(0, root.req, bar0[1] + 64'h40, 16);
+    endtask
+
+    // MERGED ERROR MESSAGES
+    // Errors of one kind at one bridge while port 0 has no credits give one message
+    task test_err_merge();
+      int unsigned fatal_base[MAX_PORTS];
+      int unsigned nonfatal_base[MAX_PORTS];
+      enumerate();
+      clear_all_errors();
+      for (int round = 0; round < 3; round++) begin
+        int unsigned count = rand_range(2, 4);
+        tb_tlp t;
+        for (int s = 0; s < NUM_PORTS; s++) begin
+          bridge_wr(s, REG_DEV_CTL, dev_ctl_value(4'b1110));
+          fatal_base[s] = root_msgs(bridge_rid(s), CODE_ERR_FATAL);
+          nonfatal_base[s] = root_msgs(bridge_rid(s), CODE_ERR_NONFATAL);
+        end
+        settle();
+
+        // port 0's partner keeps its credits, so its posted credits run out
+        model.port[0].hold_until = cycle + 1500;
+        for (int w = 0; w < 8; w++)
+        mem_write(1, agent_rid(1), HOST_LOW + 64'h1_0000 + 64'h100 * w, 64);
+        wait_cycles(200);
+        for (int k = 0; k < count; k++) begin
+          for (int s = 0; s < NUM_PORTS; s++) begin
+            inject(INJECT_MALFORMED, s, t);
+            inject(INJECT_UR_POSTED, s, t);
+          end
+        end
+        quiet();
+        for (int s = 0; s < NUM_PORTS; s++) begin
+          int unsigned fatal = root_msgs(bridge_rid(s), CODE_ERR_FATAL) - fatal_base[s];
+          int unsigned nonfatal = root_msgs(bridge_rid(s), CODE_ERR_NONFATAL) - nonfatal_base[s];
+          if (fatal != 1 || nonfatal != 1)
+            $fatal(
+                1,
+                "[%0d] err_merge: bridge %0d sent %0d ERR_FATAL and %0d ERR_NONFATAL for %0d of each",
+                cycle,
+                s,
+                fatal,
+                nonfatal,
+                count
+            );
+        end
+        clear_all_errors();
+      end
+    endtask
+
     // REGISTER HEADER
     // Values typed from the register section, one entry per macro of the header
     int unsigned header_expect[string];
