@@ -5,3 +5,4 @@ dv/tb/tb_tls_agent_pkg.sv
 dv/tb/tb_tls_test_pkg.sv
 dv/tb/tb_tls_port.sv
 dv/tb/tb_tls_switch.sv
+dv/tb/tb_tls_regs.c

@@ -274,6 +274,7 @@ package tb_tls_agent_pkg;
     int unsigned split_pct;
     int unsigned max_payload;
     int unsigned msgs[bit [7:0]];  // messages received, by code
+    int unsigned msgs_from[bit [23:0]];  // messages received, by requester ID and code
 
     function new(tb_port_ctl port_ctl);
       ctl = port_ctl;
@@ -294,8 +295,9 @@ package tb_tls_agent_pkg;
           foreach (out[i]) ctl.send(out[i]);
         end
         K_MSG, K_MSGD: begin
-          if (!msgs.exists(t.msg_code())) msgs[t.msg_code()] = 0;
-          msgs[t.msg_code()]++;
+          bit [23:0] key = {t.requester_id(), t.msg_code()};
+          msgs[t.msg_code()] = msgs.exists(t.msg_code()) ? msgs[t.msg_code()] + 1 : 1;
+          msgs_from[key] = msgs_from.exists(key) ? msgs_from[key] + 1 : 1;
         end
         default: $fatal(1, "[%0d] root: no handler for %s", cycle, t.describe());
       endcase

@@ -29,6 +29,10 @@ package tb_tls_test_pkg;
   bit measure_clk_en;
   longint unsigned clk_en_cycles;
   longint unsigned clk_en_on[MAX_PORTS];
+  // Macros of the register header, by name
+  import "DPI-C" function int tb_regs_count();
+  import "DPI-C" function string tb_regs_name(input int index);
+  import "DPI-C" function int tb_regs_value(input int index);
 
   class tb_test;
     string test_name;
@@ -1024,6 +1028,7 @@ package tb_tls_test_pkg;
 
       // error messages from below pass only with SERR# Enable
       bridge_wr(1, 1, 32'h0000_0107);
+      bridge_wr(1, 15, 32'h0002_0000);
       settle();
       model.port[1].send(make_msg(ROUTE_RC, CODE_ERR_NONFATAL, env.ep[1].req.id));
       model.port[2].send(make_msg(ROUTE_RC, CODE_ERR_COR, env.ep[2].req.id));
@@ -1299,13 +1304,15 @@ package tb_tls_test_pkg;
       mem_read(0, root.req, bar0[1] + 64'h80, 32);
     endtask
 
+    `include "tb_tls_tests_errors.svh"
 
     task run();
       wait_cycles(3);
       // partner credits are advertised at link up, so finite ones are chosen before reset
       case (test_name)
         "random", "power_refuse": random_knobs(1);
-        "intx_pulse": model.port[0].set_partner_credits(4, 64, 4, 4, 8, 128);
+        "intx_pulse", "intx_reset", "err_merge":
+        model.port[0].set_partner_credits(4, 64, 4, 4, 8, 128);
         "order_np": begin
           model.port[0].set_partner_credits(8, 64, 2, 2, 8, 64);
           model.port[1].set_partner_credits(8, 64, 2, 2, 8, 64);
@@ -1352,6 +1359,15 @@ package tb_tls_test_pkg;
         "pme_reset_pme": test_pme_reset_pme();
         "pme_late_up": test_pme_late_up();
         "pme_wake": test_pme_wake();
+        "aer_4k": test_aer_4k();
+        "aer_enables": test_aer_enables();
+        "err_fwd": test_err_fwd();
+        "acs_redirect": test_acs_redirect();
+        "intx_multi": test_intx_multi();
+        "intx_reset": test_intx_reset();
+        "msi": test_msi();
+        "err_merge": test_err_merge();
+        "regs_header": test_regs_header();
         default: $fatal(1, "no test named %s", test_name);
       endcase
       finish_test();
