@@ -27,6 +27,21 @@ Testbench
   with its ordering class, and which mirrors the bridge registers from the
   configuration writes it sees.
 
+The link BFM can also pace a port at its link rate (63 of every 68 cycles
+carry a beat, which is 126 of 136 Gb/s upstream and 63 of 68 Gb/s
+downstream), stop a TLP before a chosen beat, send a corrupted first copy of
+a TLP that ends with the RX error flag, and hold every UpdateFC of the switch
+for a number of cycles before the sender sees it.
+
+The model keeps the bridge registers as they were before each recent
+configuration write. A TLP entering a downstream port is routed with the
+state its first 256 bits saw, following the specification's rule for a
+configuration write and TLPs entering downstream ports. Where the write falls
+inside that TLP's 16-cycle window and the states give different egresses,
+either egress is accepted and exactly one must be taken. Where they differ
+in anything else (a log, a completion or a drop), the test is ambiguous and
+stops, so tests keep such TLPs out of the window.
+
 Every test runs these checks:
 
 * no TLP is lost, duplicated or misrouted, and every forwarded TLP matches
@@ -36,6 +51,16 @@ Every test runs these checks:
   every port's credits allocated minus received equal its advertised values;
 * no port stays in L0s or L1 while the model holds a TLP for it for longer
   than the exit bound;
+* every TLP that leaves with ``tx_poison`` failed at ingress (RX error flag,
+  wrong length, or cut off by a port reset), at most once per egress, and
+  its first beat was offered at that egress no later than the cycle after
+  its failing beat was taken (the specification does not count this in
+  cycles, and the failure taken with a beat can act from the next cycle);
+* nothing queued for a port when it resets is sent on that port afterwards,
+  and each non-posted request among them gets exactly one UR completion
+  (a request cut off in transmission may go without one);
+* an egress locked by an MRdLk from port 0 sends nothing from another port
+  until the Unlock message has passed it;
 * a cycle watchdog ends a hung test.
 
 Assertions in the RTL are on in every run, and every run starts from random
@@ -71,6 +96,37 @@ reset_link_down     a downstream link drops under traffic
 reset_sbr           Secondary Bus Reset under traffic
 reset_hot           upstream hot reset under traffic
 reset_core          ``rst_ni`` under traffic
+reset_np            non-posted requests (memory and I/O reads, I/O writes,
+                    configuration reads, peer reads) held at a port by
+                    withheld credits while it resets, once by Secondary Bus
+                    Reset and once by link down, with the endpoint's own
+                    completions and writes in flight
+locked              MRdLk and CplDLk, peer traffic held at the locked egress
+                    while the root's passes, Unlock, the lock cleared by a
+                    port reset, and MRdLk from a downstream port answered UR
+bus_rewrite         bus ranges of the downstream bridges rewritten 40 times
+                    while completions, ID-routed messages and configuration
+                    requests flow from the root and the endpoints
+cfg_rx_err          configuration writes to every bridge that end with the
+                    RX error flag, with a corrupted first copy that would set
+                    Secondary Bus Reset, move a window or capture another
+                    bus, and their replays, under traffic
+cfg_late_beat       a peer write whose second beat arrives 16 or more cycles
+                    after a write to P2P request redirect, one whose first
+                    256 bits arrived before it, and one inside the window
+ct_err              a broadcast with data and unicast writes down and up
+                    that fail after cut-through began (RX error flag, two
+                    dwords short, two dwords long, a beat long), with egresses
+                    started, short of credits and with ``tx_ready`` low, and
+                    the partner's credits counted after a poisoned end
+upstream_rate       every downstream port writing upstream at its link rate,
+                    then one port at a beat every cycle read cut-through by
+                    the upstream egress, throughput printed
+credit_rtt          UpdateFC values held 533 cycles (1 us) while the sender
+                    offers posted writes alone or completions alone of 128,
+                    256 and Max_Payload_Size bytes at its link rate, into
+                    port 0 and into port 1, failing below 95% of the
+                    offered beats
 ==================  ==========================================================
 
 Each reset test sends a request in the first cycle the port accepts after
@@ -78,6 +134,12 @@ the reset. ``dv/tests/cases/regression.list`` gives the seeds and builds of
 every run. The main tests run in the default build and with two downstream
 ports. Smoke, enumeration and random traffic also run with eight downstream
 ports and with 128-byte and 512-byte payloads.
+
+The credit round-trip figure is taken at the sending port. It counts the
+link slots in which the sender had a beat to send and the beats the switch
+took, from two round trips after the burst starts until the burst has been
+sent, so the credits advertised at the start do not count. The test runs in
+the builds with 128, 256 and 512 bytes of Max_Payload_Size.
 
 Unit testbenches
 ----------------

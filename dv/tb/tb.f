@@ -1,3 +1,4 @@
++incdir+dv/tb
 dv/tb/tb_tls_tlp_pkg.sv
 dv/tb/tb_tls_model_pkg.sv
 dv/tb/tb_tls_agent_pkg.sv

@@ -378,10 +378,16 @@ package tb_tls_agent_pkg;
           ctl.send(c);
         end
         K_MWR: mem.write_tlp(t);
-        K_MRD: begin
+        K_MRD, K_MRDLK: begin
           tb_tlp out[$];
           split_read(t, req.id, mem, max_payload, split_pct, out);
-          foreach (out[i]) ctl.send(out[i]);
+          foreach (out[i]) begin
+            if (k == K_MRDLK) out[i].dw[0][24] = 1'b1;
+            ctl.send(out[i]);
+          end
+        end
+        K_CFGRD1, K_CFGWR1: begin
+          ctl.send(make_cpl(STATUS_UR, req.id, t.requester_id(), t.tag(), 4, 0));
         end
         K_IOWR, K_IORD: begin
           bit [31:0] payload[$];
@@ -391,7 +397,7 @@ package tb_tls_agent_pkg;
           c = make_cpl(STATUS_SC, req.id, t.requester_id(), t.tag(), 4, 0, payload);
           ctl.send(c);
         end
-        K_CPL, K_CPLD: req.take_cpl(t);
+        K_CPL, K_CPLD, K_CPLLK, K_CPLDLK: req.take_cpl(t);
         K_MSG, K_MSGD: begin
           if (t.msg_code() == CODE_PME_TURN_OFF && ack_turn_off)
             ctl.send(make_msg(ROUTE_GATHER, CODE_PME_TO_ACK, req.id));
@@ -438,7 +444,8 @@ package tb_tls_agent_pkg;
 
     // Predictions first, so a TLP that leaves in the cycle it arrived is known
     function void step();
-      foreach (arrived[i]) model.predict_checked(arrived[i]);
+      foreach (arrived[i]) if (arrived[i].src == 0) model.predict_checked(arrived[i]);
+      foreach (arrived[i]) if (arrived[i].src != 0) model.predict_checked(arrived[i]);
       arrived.delete();
       foreach (departed[i]) begin
         tb_observed o = departed[i];

@@ -82,6 +82,10 @@ package tb_tls_model_pkg;
     bit link_enable;
     bit eager;  // offer the next TLP at once, held across the end of a reset
     bit hot_reset_drive;
+    int unsigned hold_beat;  // stop a TLP before this beat until cleared, zero for none
+    int unsigned rate_num;  // link rate: rate_num of every rate_den cycles carry a beat
+    int unsigned rate_den;  // zero for no pacing
+    int unsigned fc_delay;  // cycles each UpdateFC of the switch takes to reach the sender
 
     // published state
     bit link_up;
@@ -90,6 +94,9 @@ package tb_tls_model_pkg;
     bit in_reset;
     bit rx_busy;  // a TLP is being sent into the switch
     int unsigned abandoned;  // TLPs cut off in transmission by a reset
+    int unsigned abandoned_np;  // non-posted requests among them
+    bit tx_busy;  // a TLP has been offered on the transmit stream and has not ended
+    longint unsigned rate_slots;  // paced beat slots while the sender had something to send
     bit pm_exit;
     int unsigned pm_req;
     longint unsigned rest_cycle;  // last cycle the link was in L1 or down
@@ -137,12 +144,19 @@ package tb_tls_model_pkg;
       link_enable = 1;
       eager = 0;
       hot_reset_drive = 0;
+      hold_beat = 0;
+      rate_num = 0;
+      rate_den = 0;
+      fc_delay = 0;
       link_up = 0;
       link_state = LINK_DOWN;
       fc_init_ready = 0;
       in_reset = 1;
       rx_busy = 0;
       abandoned = 0;
+      abandoned_np = 0;
+      tx_busy = 0;
+      rate_slots = 0;
       pm_exit = 0;
       pm_req = 0;
       rest_cycle = 0;
@@ -431,9 +445,16 @@ package tb_tls_model_pkg;
     bit behind_only;  // collected message: later TLPs of its source may pass it
     bit optional;  // may be lost to a reset
     int reset_answer;  // UR owed for a request queued at this port's reset, or -1
+    int alt_group;  // one of several egresses a TLP decoded in an update window may take, or -1
     longint unsigned sop_cycle;
     longint unsigned head_cycle;
     longint unsigned eop_cycle;
+  endclass
+
+  // Bridge registers as they were before one configuration write
+  class tb_reg_state;
+    longint unsigned write_cycle;  // cycle of the write's last beat at port 0
+    bit [31:0] regs[MAX_PORTS][int];
   endclass
 
   // REFERENCE MODEL AND SCOREBOARD
@@ -459,18 +480,36 @@ package tb_tls_model_pkg;
     bit live_prev[MAX_PORTS];
     longint unsigned live_change[MAX_PORTS];  // last cycle a downstream port went down or up
     string dry_outcome;
-    // Register state before the most recent write that routing sees, for downstream decode.
-    tb_bridge shadow[MAX_PORTS];
-    longint unsigned last_write_cycle;
+    int dry_egress[$];  // egresses of the expectations a dry run made
+    bit dry_other;  // the dry run also logged, collected or dropped something
+    // Register state before each recent write, for TLPs entering downstream ports.
+    tb_reg_state history[$];
+    longint unsigned write_cycle;
+    bit [31:0] kept_fields[MAX_PORTS][int];
+    // Lock of each egress by an MRdLk from port 0
+    bit locked[MAX_PORTS];
+    // Port resets followed from the link signals rather than from the test
+    bit follow_resets;
+    bit reset_prev[MAX_PORTS];
+    // TLPs queued for a port when it reset, never to be sent afterwards
+    tb_expect stale[MAX_PORTS][$];
+    // Alternatives of TLPs decoded in an update window
+    int alt_next;
+    bit alt_done[int];
+    // TLPs that failed at ingress, which an egress that had started them ends poisoned
+    tb_tlp failed[$];
+    longint unsigned failed_cycle[$];  // cycle its failing last beat was taken
+    bit [MAX_PORTS-1:0] failed_out[$];
 
     function new();
       for (int p = 0; p < MAX_PORTS; p++) begin
         bridge[p] = new(p);
-        shadow[p] = new(p);
         port[p] = new(p);
         ack_owed[p] = 0;
         live_prev[p] = 0;
         live_change[p] = 0;
+        locked[p] = 0;
+        reset_prev[p] = 1;
         for (int x = 0; x < 4; x++) intx_port[p][x] = 0;
       end
       for (int x = 0; x < 4; x++) intx_up[x] = 0;
@@ -486,7 +525,10 @@ package tb_tls_model_pkg;
       verbose = 0;
       dry = 0;
       dry_outcome = "";
-      last_write_cycle = 0;
+      dry_other = 0;
+      write_cycle = 0;
+      follow_resets = 0;
+      alt_next = 0;
     endfunction
 
     // IDS
@@ -517,8 +559,8 @@ package tb_tls_model_pkg;
         bridge[p].reset(with_sticky);
         bridge[p].captured_bus = 0;
         bridge[p].captured_dev = 0;
-        shadow[p].reset(with_sticky);
         ack_owed[p] = 0;
+        locked[p] = 0;
         for (int x = 0; x < 4; x++) intx_port[p][x] = 0;
         foreach (pend[p][i]) begin
           pend[p][i].optional = 1;
@@ -527,6 +569,7 @@ package tb_tls_model_pkg;
       end
       for (int x = 0; x < 4; x++) intx_up[x] = 0;
       ack_pending = 0;
+      history.delete();
     endfunction
 
     // CONFIGURATION ACCESS TO THE SWITCH
@@ -545,10 +588,13 @@ package tb_tls_model_pkg;
     endfunction
 
     function void cfg_write(int unsigned p, int r, bit [3:0] be, bit [31:0] data);
+      tb_reg_state prior;
       if (dry || (p != 0 && bridge[0].sbr())) return;
-      if (cycle >= last_write_cycle + 16)
-        for (int q = 0; q < NUM_PORTS; q++) shadow[q].regs = bridge[q].regs;
-      last_write_cycle = cycle;
+      prior = new();
+      prior.write_cycle = write_cycle;
+      for (int q = 0; q < NUM_PORTS; q++) prior.regs[q] = bridge[q].regs;
+      history.push_back(prior);
+      if (history.size() > 64) void'(history.pop_front());
       bridge[p].write(r, be, data);
       if (p == 0 && bridge[0].sbr())
         for (int q = 1; q < NUM_PORTS; q++) bridge[q].reset_non_sticky();
@@ -584,6 +630,7 @@ package tb_tls_model_pkg;
       bit parity_resp = (p == 0) ? b.regs[1][6] : b.regs[15][16];
       if (dry) begin
         dry_outcome = {dry_outcome, $sformatf(" log%0d:%s", p, code.name())};
+        dry_other = 1;
         return;
       end
       drops[code]++;
@@ -630,6 +677,7 @@ package tb_tls_model_pkg;
       tb_expect e = new();
       if (dry) begin
         dry_outcome = {dry_outcome, $sformatf(" to%0d:%s", egress, t.describe())};
+        dry_egress.push_back(egress);
         e.tlp = t;
         return e;
       end
@@ -643,6 +691,7 @@ package tb_tls_model_pkg;
       e.behind_only = behind_only;
       e.optional = 0;
       e.reset_answer = -1;
+      e.alt_group = -1;
       e.sop_cycle = (origin != null) ? origin.sop_cycle : cycle;
       e.head_cycle = (origin != null) ? origin.head_cycle : cycle;
       e.eop_cycle = cycle;
@@ -722,10 +771,14 @@ package tb_tls_model_pkg;
     function void track_liveness();
       for (int p = 1; p < NUM_PORTS; p++) begin
         bit live = port_live(p);
+        bit in_reset = port[p].in_reset;
         if (live != live_prev[p]) begin
           live_change[p] = cycle;
           live_prev[p]   = live;
         end
+        if (follow_resets && in_reset && !reset_prev[p] && port[0].link_up && !port[0].in_reset)
+          port_reset(p);
+        reset_prev[p] = in_reset;
       end
     endfunction
 
@@ -842,7 +895,7 @@ package tb_tls_model_pkg;
         end
       end
       for (int p = 1; p < NUM_PORTS; p++) begin
-        if (bus > bridge[p].sec_bus() && bus <= bridge[p].sub_bus()) begin
+        if (bridge[p].claims_bus() && bus > bridge[p].sec_bus() && bus <= bridge[p].sub_bus()) begin
           forward(t, p);
           return;
         end
@@ -858,6 +911,7 @@ package tb_tls_model_pkg;
       if (write && t.ep()) begin
         answer(t, 0, E_UR);
       end else if (write) begin
+        write_cycle = t.sop_cycle;
         cfg_write(func, r, t.first_be(), byte_swap(t.data(0)));
         c = switch_cpl(t, 0, STATUS_SC, 0, 0, func);
         void'(expect_tlp(c, 0, GEN_SRC, t, 0));
@@ -933,14 +987,20 @@ package tb_tls_model_pkg;
           end
         end
         ROUTE_LOCAL: begin
-          if (dry) dry_outcome = {dry_outcome, " local"};
+          if (dry) begin
+            dry_outcome = {dry_outcome, " local"};
+            dry_other = 1;
+          end
           else if (s != 0 && code >= CODE_ASSERT_INTA && code <= CODE_DEASSERT_INTA + 3) begin
             intx_port[s][code[1:0]] = (code < CODE_DEASSERT_INTA);
             update_intx(s);
           end else drops[E_NONE]++;
         end
         ROUTE_GATHER: begin
-          if (dry) dry_outcome = {dry_outcome, " gather"};
+          if (dry) begin
+            dry_outcome = {dry_outcome, " gather"};
+            dry_other = 1;
+          end
           else if (s != 0 && code == CODE_PME_TO_ACK) begin
             if (ack_owed[s]) begin
               ack_owed[s] = 0;
@@ -981,20 +1041,27 @@ package tb_tls_model_pkg;
     endfunction
 
     // Port reset of a downstream port as the model sees it
+    // TLPs queued for the port are dropped and may never be sent on the new link. An entry
+    // already optional met the reset in its decode window and keeps its freedom.
     function void port_reset(int unsigned p);
+      tb_expect keep[$];
       foreach (pend[p][i]) begin
         tb_expect e = pend[p][i];
-        if (!e.optional) begin
-          e.optional = 1;
-          if (e.cls == TB_NP && e.src != GEN_SRC) begin
-            tb_expect u = expect_tlp(
-                switch_cpl(e.tlp, e.src, STATUS_UR, 0, 0), e.src, GEN_SRC, null, 0
-            );
-            u.optional = 1;
-            u.reset_answer = p;
-          end
+        if (e.optional) begin
+          keep.push_back(e);
+          continue;
+        end
+        stale[p].push_back(e);
+        if (e.cls == TB_NP && e.src != GEN_SRC) begin
+          tb_expect u = expect_tlp(
+              switch_cpl(e.tlp, e.src, STATUS_UR, 0, 0), e.src, GEN_SRC, null, 0
+          );
+          u.optional = 1;
+          u.reset_answer = p;
         end
       end
+      pend[p] = keep;
+      locked[p] = 0;
       for (int x = 0; x < 4; x++) intx_port[p][x] = 0;
       update_intx(p);
       if (ack_owed[p]) begin
@@ -1006,8 +1073,9 @@ package tb_tls_model_pkg;
     // Every TLP taken completely at an ingress, in arrival order per port
     function void predict(tb_tlp t);
       int unsigned s = t.src;
-      if (verbose) $display("[%0d] model: in at port %0d: %s", cycle, s, t.describe());
+      if (verbose && !dry) $display("[%0d] model: in at port %0d: %s", cycle, s, t.describe());
       if (malformed(t, s)) begin
+        if (!dry && t.dw.size() != t.wire_dws()) note_failed(t, t.dw, cycle - 1);
         log_error(s, E_MALFORMED, t);
         return;
       end
@@ -1018,36 +1086,152 @@ package tb_tls_model_pkg;
       else route_msg(t);
     endfunction
 
-    // A downstream TLP decoded while a recent write may still be invisible to it
-    // Both register states must give one outcome, or the test itself is ambiguous.
-    function void predict_checked(tb_tlp t);
-      if (t.src != 0 && t.sop_cycle < last_write_cycle + 16) begin
-        bit [31:0] saved[MAX_PORTS][int];
-        string outcome_new;
-        string outcome_old;
-        dry = 1;
-        dry_outcome = "";
-        predict(t);
-        outcome_new = dry_outcome;
-        for (int q = 0; q < NUM_PORTS; q++) begin
-          saved[q] = bridge[q].regs;
-          bridge[q].regs = shadow[q].regs;
-        end
-        dry_outcome = "";
-        predict(t);
-        outcome_old = dry_outcome;
-        for (int q = 0; q < NUM_PORTS; q++) bridge[q].regs = saved[q];
-        dry = 0;
-        if (outcome_new != outcome_old)
-          $fatal(
-              1,
-              "[%0d] testbench: port %0d TLP decoded inside a register update window: %s",
-              cycle,
-              t.src,
-              t.describe()
-          );
+    // REGISTER UPDATE WINDOW
+    // Routing fields of every bridge: whole dwords, and the control half of command, I/O
+    // base and Device Control, whose other half holds status bits that logging sets.
+    function bit [31:0] routing_mask(int r);
+      case (r)
+        6, 8, 9, 10, 11, 12, 15, 17, 85: return 32'hffff_ffff;
+        1, 7, 20: return 32'h0000_ffff;
+        default: return 32'h0;
+      endcase
+    endfunction
+
+    // Routing fields as they were before history entry k, or as they are for k past the end
+    function void use_state(int k);
+      int fields[$] = '{1, 6, 7, 8, 9, 10, 11, 12, 15, 17, 20, 85};
+      for (int q = 0; q < NUM_PORTS; q++)
+      foreach (fields[i]) begin
+        int r = fields[i];
+        bit [31:0] m = routing_mask(r);
+        kept_fields[q][r] = bridge[q].regs[r];
+        if (k < history.size())
+          bridge[q].regs[r] = (bridge[q].regs[r] & ~m) | (history[k].regs[q][r] & m);
       end
-      predict(t);
+    endfunction
+
+    function void restore_state();
+      for (int q = 0; q < NUM_PORTS; q++)
+      foreach (kept_fields[q][r]) begin
+        bit [31:0] m = routing_mask(r);
+        bridge[q].regs[r] = (bridge[q].regs[r] & ~m) | (kept_fields[q][r] & m);
+      end
+    endfunction
+
+    // A TLP entering a downstream port sees a configuration write when its first 256 bits
+    // were complete 16 or more cycles after the write's beat, misses it when they were complete
+    // before that beat, and may do either in between. Each register state it may have seen is
+    // tried in a dry run. Outcomes that differ only in the egress become alternatives, and any
+    // other disagreement makes the test itself ambiguous.
+    function void predict_checked(tb_tlp t);
+      int seen_min;
+      int seen_max;
+      string outcome[$];
+      int egress[$];
+      bit forwards_only = 1;
+      bit same = 1;
+      if (t.src == 0) begin
+        predict(t);
+        return;
+      end
+      seen_min = history.size();
+      seen_max = history.size();
+      for (int i = history.size() - 1; i >= 0; i--) begin
+        if (history[i].write_cycle + 16 > t.head_cycle) seen_min = i;
+        if (history[i].write_cycle > t.head_cycle) seen_max = i;
+      end
+      if (seen_min == seen_max) begin
+        use_state(seen_max);
+        predict(t);
+        restore_state();
+        return;
+      end
+      dry = 1;
+      for (int k = seen_min; k <= seen_max; k++) begin
+        dry_outcome = "";
+        dry_other = 0;
+        dry_egress.delete();
+        use_state(k);
+        predict(t);
+        restore_state();
+        outcome.push_back(dry_outcome);
+        if (dry_other || dry_egress.size() != 1) forwards_only = 0;
+        else egress.push_back(dry_egress[0]);
+        if (dry_outcome != outcome[0]) same = 0;
+      end
+      dry = 0;
+      if (same) begin
+        use_state(seen_max);
+        predict(t);
+        restore_state();
+        return;
+      end
+      if (!forwards_only) begin
+        foreach (outcome[i]) $display("  outcome %0d:%s", i, outcome[i]);
+        $fatal(
+            1,
+            "[%0d] testbench: port %0d TLP decoded inside a register update window: %s",
+            cycle,
+            t.src,
+            t.describe()
+        );
+      end
+      begin
+        bit taken[int];
+        foreach (egress[i]) begin
+          if (taken.exists(egress[i])) continue;
+          taken[egress[i]] = 1;
+          begin
+            tb_expect e = expect_tlp(t.copy(), egress[i], t.src, t, 0);
+            e.optional  = 1;
+            e.alt_group = alt_next;
+          end
+        end
+        if (verbose)
+          $display("[%0d] model: %s may take %0d egresses", cycle, t.describe(), taken.size());
+        alt_next++;
+      end
+    endfunction
+
+    // POISONED ENDS
+    // Header dwords of a TLP that failed at ingress, as the switch received them
+    function void note_failed(tb_tlp t, bit [31:0] sent[$], longint unsigned when);
+      tb_tlp f = new();
+      f.dw = sent;
+      f.src = t.src;
+      failed.push_back(f);
+      failed_cycle.push_back(when);
+      failed_out.push_back('0);
+    endfunction
+
+    // A TLP ended with tx_poison must be a failed one, at most once per egress, and this egress
+    // must have offered its first beat no later than the cycle after the failing beat was taken.
+    // That cycle counts as started because the failure taken with the beat can act only from
+    // the next cycle. Type bit 0 may differ after a Type 1 conversion, and EP is not compared.
+    function void observe_poisoned(int unsigned egress, tb_tlp t, longint unsigned first_cycle);
+      int late = -1;
+      foreach (failed[i]) begin
+        bit same = (failed[i].dw.size() >= 3 && t.dw.size() >= 3);
+        for (int k = 0; k < 4 && same; k++) begin
+          bit [31:0] m = (k == 0) ? 32'hfeff_bfff : 32'hffff_ffff;
+          if (k >= failed[i].hdr_dws() || k >= t.dw.size() || k >= failed[i].dw.size()) break;
+          if (((failed[i].dw[k] ^ t.dw[k]) & m) != 0) same = 0;
+        end
+        if (!same || failed_out[i][egress] || failed[i].src == egress) continue;
+        if (first_cycle > failed_cycle[i] + 1) begin
+          late = i;
+          continue;
+        end
+        failed_out[i][egress] = 1;
+        if (verbose) $display("[%0d] model: port %0d poisoned %s", cycle, egress, t.describe());
+        return;
+      end
+      $display("  dwords:%s", t.dump());
+      if (late >= 0)
+        $fatal(1, "[%0d] poison: port %0d started %s %0d cycles after it failed at ingress", cycle,
+               egress, t.describe(), first_cycle - failed_cycle[late]);
+      $fatal(1, "[%0d] poison: port %0d ended %s with tx_poison, and no TLP failed for it", cycle,
+             egress, t.describe());
     endfunction
 
     // ORDERING
@@ -1113,6 +1297,10 @@ package tb_tls_model_pkg;
                egress, t.describe(), e.src);
       end
       if (found < 0) begin
+        foreach (stale[egress][i])
+        if (tlp_match(stale[egress][i], t))
+          $fatal(1, "[%0d] reset: port %0d sent %s, queued for it before its reset", cycle, egress,
+                 t.describe());
         $display("  dwords:%s", t.dump());
         foreach (pend[egress][i])
         $display("  pending: %s:%s", pend[egress][i].tlp.describe(), pend[egress][i].tlp.dump());
@@ -1121,6 +1309,24 @@ package tb_tls_model_pkg;
       e = pend[egress][found];
       pend[egress].delete(found);
       matched++;
+      if (e.alt_group >= 0) begin
+        alt_done[e.alt_group] = 1;
+        for (int q = 0; q < NUM_PORTS; q++) begin
+          tb_expect keep[$];
+          foreach (pend[q][i]) if (pend[q][i].alt_group != e.alt_group) keep.push_back(pend[q][i]);
+          pend[q] = keep;
+        end
+      end
+
+      // An MRdLk from port 0 locks its egress to port 0 until an Unlock passes it.
+      if (egress != 0) begin
+        if (locked[egress] && e.src != 0 && e.src != GEN_SRC)
+          $fatal(1, "[%0d] lock: port %0d sent %s from port %0d while locked", cycle, egress,
+                 t.describe(), e.src);
+        if (e.src == 0 && t.kind() == K_MRDLK) locked[egress] = 1;
+        if (e.src == 0 && t.is_msg() && t.msg_route() == ROUTE_BCAST && t.msg_code() == 8'h00)
+          locked[egress] = 0;
+      end
       if (e.src != GEN_SRC && !e.behind_only) begin
         longint unsigned latency = first_cycle - e.sop_cycle;
         if (uncontended) begin
@@ -1140,7 +1346,11 @@ package tb_tls_model_pkg;
 
     function int unsigned pending_count(int unsigned egress, bit with_optional);
       int unsigned n = 0;
-      foreach (pend[egress][i]) if (with_optional || !pend[egress][i].optional) n++;
+      foreach (pend[egress][i]) begin
+        tb_expect e = pend[egress][i];
+        if (with_optional || !e.optional || (e.alt_group >= 0 && !alt_done.exists(e.alt_group)))
+          n++;
+      end
       return n;
     endfunction
 
@@ -1164,20 +1374,26 @@ package tb_tls_model_pkg;
       for (int p = 0; p < NUM_PORTS; p++)
       foreach (pend[p][i]) if (pend[p][i].reset_answer >= 0) missing[pend[p][i].reset_answer]++;
       for (int p = 1; p < NUM_PORTS; p++) begin
-        if (missing[p] > port[p].abandoned)
+        if (missing[p] > port[p].abandoned_np)
           $fatal(
               1,
               "[%0d] reset: %0d requests queued for port %0d got no UR completion",
               cycle,
-              missing[p] - port[p].abandoned,
+              missing[p] - port[p].abandoned_np,
               p
           );
         port[p].abandoned = 0;
+        port[p].abandoned_np = 0;
       end
     endfunction
 
     function void drop_optional();
       check_reset_answers();
+      for (int p = 0; p < NUM_PORTS; p++)
+      foreach (pend[p][i])
+      if (pend[p][i].alt_group >= 0 && !alt_done.exists(pend[p][i].alt_group))
+        $fatal(1, "[%0d] scoreboard: %s (src %0d) left at none of its egresses", cycle,
+               pend[p][i].tlp.describe(), pend[p][i].src);
       for (int p = 0; p < NUM_PORTS; p++) begin
         tb_expect keep[$];
         foreach (pend[p][i]) if (!pend[p][i].optional) keep.push_back(pend[p][i]);

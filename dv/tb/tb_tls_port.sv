@@ -71,6 +71,9 @@ module tb_tls_port
   bit rx_eager;  // the TLP was offered before the switch's InitFC
   bit eager_owed[3];  // its credits are counted once the InitFC arrives
   int unsigned eager_data[3];
+  int unsigned rx_rate_acc;
+  bit rx_slot;  // this port's link may carry a receive beat in the next cycle
+  int unsigned tx_rate_acc;
 
   // transmit side state
   tb_tlp tx_tlp;
@@ -95,6 +98,7 @@ module tb_tls_port
   int unsigned init_step;
   tb_credit_return returns[$];
   logic prev_fc_init_ready;
+  tb_credit_return fc_late[$];  // UpdateFC values still crossing the link, in order
 
   // link and power state
   int unsigned train_count;
@@ -132,10 +136,12 @@ module tb_tls_port
   endfunction
 
   function automatic void drive_beat();
+    bit bad = rx_err_now && rx_tlp.bad_dw.size() == rx_tlp.dw.size();
     int unsigned n = rx_tlp.dw.size() - rx_pos;
     logic [255:0] data;
     if (n > LANES) n = LANES;
-    for (int i = 0; i < 8; i++) data[32*i+:32] = (i < n) ? rx_tlp.dw[rx_pos+i] : $urandom();
+    for (int i = 0; i < 8; i++)
+    data[32*i+:32] = (i >= n) ? $urandom() : (bad ? rx_tlp.bad_dw[rx_pos+i] : rx_tlp.dw[rx_pos+i]);
     rx_valid <= 1'b1;
     rx_sop <= (rx_pos == 0);
     rx_eop <= (rx_pos + n >= rx_tlp.dw.size());
@@ -161,9 +167,21 @@ module tb_tls_port
       rx_pos = 0;
       rx_err_now = 0;
       rx_eager = 0;
+      rx_rate_acc = 0;
+      rx_slot = 1;
       for (int c = 0; c < 3; c++) eager_owed[c] = 0;
     end else if (ctl != null) begin
       if (rx_valid) ctl.rx_offered++;
+
+      // link rate pacing
+      rx_slot = 1;
+      if (ctl.rate_den != 0) begin
+        rx_rate_acc += ctl.rate_num;
+        rx_slot = (rx_rate_acc >= ctl.rate_den);
+        if (rx_slot) rx_rate_acc -= ctl.rate_den;
+        if (rx_slot && (rx_tlp != null || ctl.send_q.size() != 0)) ctl.rate_slots++;
+      end
+
       if (rx_valid && rx_ready) begin
         ctl.rx_taken++;
         if (rx_sop) begin
@@ -175,6 +193,8 @@ module tb_tls_port
         if (rx_eop) begin
           if (rx_err) begin
             automatic int unsigned c = rx_tlp.cls();
+            if (rx_tlp.bad_dw.size() == rx_tlp.dw.size()) env.model.note_failed(rx_tlp, rx_tlp.bad_dw, cycle);
+            else env.model.note_failed(rx_tlp, rx_tlp.dw, cycle);
             ctl.sw_cons_hdr[c]  = (ctl.sw_cons_hdr[c] - 1) & 8'hff;
             ctl.sw_cons_data[c] = (ctl.sw_cons_data[c] - rx_need_data) & 12'hfff;
             ctl.errs_injected++;
@@ -194,12 +214,15 @@ module tb_tls_port
 
       if ((port_in_reset() || !fc_init_ready) && rx_tlp != null && !rx_eager) begin
         // The port was reset under the TLP, so the partner lost it with everything it queued.
+        if (rx_pos != 0) env.model.note_failed(rx_tlp, rx_tlp.dw, cycle);
         rx_tlp = null;
         rx_pos = 0;
         idle_rx();
       end else if (!(rx_valid && !rx_ready)) begin
         if (rx_tlp != null) begin
-          if (chance(ctl.idle_pct) && !rx_eager) idle_rx();
+          if ((chance(ctl.idle_pct) || !rx_slot || (ctl.hold_beat != 0 &&
+                                                    rx_pos == ctl.hold_beat * LANES)) && !rx_eager)
+            idle_rx();
           else drive_beat();
         end else if (ctl.send_q.size() != 0 && ctl.eager && link_up) begin
           automatic int unsigned c = ctl.send_q[0].cls();
@@ -223,7 +246,7 @@ module tb_tls_port
           if (!credits_ok(t)) begin
             ctl.credit_wait++;
             idle_rx();
-          end else if (chance(ctl.idle_pct)) begin
+          end else if (chance(ctl.idle_pct) || !rx_slot) begin
             idle_rx();
           end else begin
             automatic int unsigned c = t.cls();
@@ -251,6 +274,7 @@ module tb_tls_port
       tx_tlp  = null;
       tx_in   = 0;
       tx_hold = 0;
+      tx_rate_acc = 0;
     end else if (ctl != null) begin
 
       if (trace && (tx_valid || rx_valid))
@@ -301,6 +325,7 @@ module tb_tls_port
       // a TLP in flight is abandoned by a reset of the port
       if (tx_in && (port_in_reset() || !fc_init_ready) && !tx_valid) begin
         ctl.abandoned++;
+        if (tx_tlp.cls() == TB_NP) ctl.abandoned_np++;
         tx_in = 0;
         tx_tlp = null;
         tx_offered = 0;
@@ -324,6 +349,7 @@ module tb_tls_port
           if (tx_poison) begin
             ctl.poisoned_out++;
             partner_unconsume(tx_tlp);
+            env.model.observe_poisoned(PORT, tx_tlp, tx_first);
           end else begin
             if (tx_tlp.dw.size() != tx_tlp.wire_dws())
               $fatal(
@@ -348,7 +374,16 @@ module tb_tls_port
       tx_hold_count = tx_dw_count;
       tx_hold_sop = tx_sop;
       tx_hold_eop = tx_eop;
-      tx_ready <= (link_state == 3'(LINK_L0)) && link_up && chance(ctl.ready_pct);
+      ctl.tx_busy = tx_in || tx_offered;
+      begin
+        bit slot = 1;
+        if (ctl.rate_den != 0) begin
+          tx_rate_acc += ctl.rate_num;
+          slot = (tx_rate_acc >= ctl.rate_den);
+          if (slot) tx_rate_acc -= ctl.rate_den;
+        end
+        tx_ready <= (link_state == 3'(LINK_L0)) && link_up && chance(ctl.ready_pct) && slot;
+      end
     end
   end
 
@@ -410,6 +445,7 @@ module tb_tls_port
       init_step   = 0;
       my_infinite = 1;
       returns.delete();
+      fc_late.delete();
       prev_fc_init_ready <= 1'b0;
     end else if (ctl != null) begin
       ctl.fc_init_ready = fc_init_ready;
@@ -418,6 +454,10 @@ module tb_tls_port
       if (fc_out_valid && (!fc_init_ready || port_in_reset()) && fc_out_ready)
         $fatal(1, "[%0d] port %0d: credit value offered during reset", cycle, PORT);
       if (fc_out_valid && fc_out_ready) take_switch_value();
+      while (fc_late.size() != 0 && fc_late[0].due <= cycle) begin
+        automatic tb_credit_return v = fc_late.pop_front();
+        apply_update(v.cls, v.data >> 12, v.data & 12'hfff);
+      end
 
       // forget the partner credits when the port resets
       if (!fc_init_ready && prev_fc_init_ready) begin
@@ -427,6 +467,7 @@ module tb_tls_port
         end
         init_step = 0;
         returns.delete();
+        fc_late.delete();
         ctl.clear_switch_credits();
       end
 
@@ -513,28 +554,39 @@ module tb_tls_port
       ctl.sw_cons_data[c] = eager_owed[c] ? eager_data[c] : 0;
       eager_owed[c] = 0;
       ctl.sw_values_seen++;
+    end else if (ctl.fc_delay != 0 || fc_late.size() != 0) begin
+      tb_credit_return v = new();
+      v.due  = cycle + ctl.fc_delay;
+      v.cls  = c;
+      v.data = {fc_out_hdr, fc_out_data};
+      fc_late.push_back(v);
     end else begin
-      int unsigned avail_hdr = (fc_out_hdr - ctl.sw_cons_hdr[c]) & 8'hff;
-      int unsigned avail_data = (fc_out_data - ctl.sw_cons_data[c]) & 12'hfff;
-      int unsigned step_hdr = (fc_out_hdr - ctl.sw_alloc_hdr[c]) & 8'hff;
-      int unsigned step_data = (fc_out_data - ctl.sw_alloc_data[c]) & 12'hfff;
-      if (avail_hdr > ctl.sw_init_hdr[c] || avail_data > ctl.sw_init_data[c])
-        $fatal(
-            1,
-            "[%0d] port %0d: UpdateFC type %0d leaves %0d/%0d credits, above InitFC %0d/%0d",
-            cycle,
-            PORT,
-            c,
-            avail_hdr,
-            avail_data,
-            ctl.sw_init_hdr[c],
-            ctl.sw_init_data[c]
-        );
-      if (step_hdr > ctl.sw_init_hdr[c] || step_data > ctl.sw_init_data[c])
-        $fatal(1, "[%0d] port %0d: UpdateFC type %0d went backwards", cycle, PORT, c);
-      ctl.sw_alloc_hdr[c]  = fc_out_hdr;
-      ctl.sw_alloc_data[c] = fc_out_data;
+      apply_update(c, fc_out_hdr, fc_out_data);
     end
+  endfunction
+
+  // UpdateFC of the switch as it reaches the sender
+  function automatic void apply_update(int unsigned c, logic [7:0] hdr, logic [11:0] data);
+    int unsigned avail_hdr = (hdr - ctl.sw_cons_hdr[c]) & 8'hff;
+    int unsigned avail_data = (data - ctl.sw_cons_data[c]) & 12'hfff;
+    int unsigned step_hdr = (hdr - ctl.sw_alloc_hdr[c]) & 8'hff;
+    int unsigned step_data = (data - ctl.sw_alloc_data[c]) & 12'hfff;
+    if (avail_hdr > ctl.sw_init_hdr[c] || avail_data > ctl.sw_init_data[c])
+      $fatal(
+          1,
+          "[%0d] port %0d: UpdateFC type %0d leaves %0d/%0d credits, above InitFC %0d/%0d",
+          cycle,
+          PORT,
+          c,
+          avail_hdr,
+          avail_data,
+          ctl.sw_init_hdr[c],
+          ctl.sw_init_data[c]
+      );
+    if (step_hdr > ctl.sw_init_hdr[c] || step_data > ctl.sw_init_data[c])
+      $fatal(1, "[%0d] port %0d: UpdateFC type %0d went backwards", cycle, PORT, c);
+    ctl.sw_alloc_hdr[c]  = hdr;
+    ctl.sw_alloc_data[c] = data;
   endfunction
 
   // LINK AND POWER

@@ -1222,6 +1222,8 @@ package tb_tls_test_pkg;
       bit [31:0] value;
       enumerate();
       settle();
+      // The reset starts when the switch applies the write, before its completion returns.
+      model.follow_resets = 1;
       model.port[p].ready_pct = 10;
       background_traffic(20);
       for (int k = 0; k < 4; k++) mem_read(0, root.req, bar0[p] + 64'h200 * k, 128, 1, 0);
@@ -1294,6 +1296,7 @@ package tb_tls_test_pkg;
       mem_read(0, root.req, bar0[1] + 64'h80, 32);
     endtask
 
+`include "tb_tls_tests_core.svh"
 
     task run();
       wait_cycles(3);
@@ -1301,6 +1304,7 @@ package tb_tls_test_pkg;
       case (test_name)
         "random", "power_refuse": random_knobs(1);
         "intx_pulse": model.port[0].set_partner_credits(4, 64, 4, 4, 8, 128);
+        "reset_np", "ct_err": core_pre_reset();
         "order_np": begin
           model.port[0].set_partner_credits(8, 64, 2, 2, 8, 64);
           model.port[1].set_partner_credits(8, 64, 2, 2, 8, 64);
@@ -1333,6 +1337,14 @@ package tb_tls_test_pkg;
         "reset_sbr": test_reset_sbr();
         "reset_hot": test_reset_hot();
         "reset_core": test_reset_core();
+        "reset_np": test_reset_np();
+        "locked": test_locked();
+        "bus_rewrite": test_bus_rewrite();
+        "cfg_rx_err": test_cfg_rx_err();
+        "cfg_late_beat": test_cfg_late_beat();
+        "ct_err": test_ct_err();
+        "upstream_rate": test_upstream_rate();
+        "credit_rtt": test_credit_rtt();
         default: $fatal(1, "no test named %s", test_name);
       endcase
       finish_test();

@@ -68,6 +68,7 @@ package tb_tls_tlp_pkg;
     longint unsigned sop_cycle;  // first beat taken at ingress
     longint unsigned head_cycle;  // first 256 bits taken at ingress
     bit inject_err;  // end the first transmission with rx_err
+    bit [31:0] bad_dw[$];  // what that first transmission carries, when it differs
 
     function new();
       src = 0;
