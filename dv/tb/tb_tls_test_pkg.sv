@@ -1232,6 +1232,8 @@ package tb_tls_test_pkg;
       bit [31:0] value;
       enumerate();
       settle();
+      // The reset starts when the switch applies the write, before its completion returns.
+      model.follow_resets = 1;
       model.port[p].ready_pct = 10;
       background_traffic(20);
       for (int k = 0; k < 4; k++) mem_read(0, root.req, bar0[p] + 64'h200 * k, 128, 1, 0);
@@ -1305,6 +1307,7 @@ package tb_tls_test_pkg;
     endtask
 
     `include "tb_tls_tests_errors.svh"
+    `include "tb_tls_tests_core.svh"
 
     task run();
       wait_cycles(3);
@@ -1313,6 +1316,7 @@ package tb_tls_test_pkg;
         "random", "power_refuse": random_knobs(1);
         "intx_pulse", "intx_reset", "err_merge":
         model.port[0].set_partner_credits(4, 64, 4, 4, 8, 128);
+        "reset_np", "ct_err": core_pre_reset();
         "order_np": begin
           model.port[0].set_partner_credits(8, 64, 2, 2, 8, 64);
           model.port[1].set_partner_credits(8, 64, 2, 2, 8, 64);
@@ -1368,6 +1372,14 @@ package tb_tls_test_pkg;
         "msi": test_msi();
         "err_merge": test_err_merge();
         "regs_header": test_regs_header();
+        "reset_np": test_reset_np();
+        "locked": test_locked();
+        "bus_rewrite": test_bus_rewrite();
+        "cfg_rx_err": test_cfg_rx_err();
+        "cfg_late_beat": test_cfg_late_beat();
+        "ct_err": test_ct_err();
+        "upstream_rate": test_upstream_rate();
+        "credit_rtt": test_credit_rtt();
         default: $fatal(1, "no test named %s", test_name);
       endcase
       finish_test();
