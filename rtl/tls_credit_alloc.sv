@@ -19,35 +19,36 @@ module tls_credit_alloc #(
   logic [IDX_W-1:0] next_index_q;
 
   // PRIORITY ENCODER TREE
-  // Lowest free index, built as a balanced tree to keep the depth at log2(COUNT).
-  logic [LEVELS:0][LEAVES-1:0] node_valid;
-  logic [LEVELS:0][LEAVES-1:0][IDX_W-1:0] node_index;
+  // Lowest free index, built as a balanced tree to keep the depth at log2(COUNT). Each level
+  // is its own generate block, so elaboration unrolls nothing procedurally.
   logic pick_valid;
   logic [IDX_W-1:0] pick_index;
 
-  always_comb begin
-    for (int unsigned level = 0; level <= LEVELS; level++) begin
-      for (int unsigned i = 0; i < LEAVES; i++) begin
-        node_valid[level][i] = 1'b0;
-        node_index[level][i] = '0;
-      end
-    end
-    for (int unsigned i = 0; i < COUNT; i++) begin
-      node_valid[0][i] = free_q[i];
-    end
-    for (int unsigned level = 0; level < LEVELS; level++) begin
-      for (int unsigned i = 0; i < (LEAVES >> (level + 1)); i++) begin
-        node_valid[level+1][i] = node_valid[level][2*i] || node_valid[level][2*i+1];
-        if (node_valid[level][2*i]) begin
-          node_index[level+1][i] = node_index[level][2*i];
-        end else begin
-          node_index[level+1][i] = node_index[level][2*i+1] | IDX_W'(1 << level);
+  for (genvar level = 0; level <= LEVELS; level++) begin : g_level
+    localparam int unsigned WIDTH = LEAVES >> level;
+    logic [WIDTH-1:0] valid;
+    logic [WIDTH-1:0][IDX_W-1:0] index;
+
+    if (level == 0) begin : g_leaves
+      for (genvar i = 0; i < WIDTH; i++) begin : g_leaf
+        if (i < COUNT) begin : g_used
+          assign valid[i] = free_q[i];
+        end else begin : g_pad
+          assign valid[i] = 1'b0;
         end
+        assign index[i] = '0;
+      end
+    end else begin : g_nodes
+      for (genvar i = 0; i < WIDTH; i++) begin : g_node
+        assign valid[i] = g_level[level-1].valid[2*i] || g_level[level-1].valid[2*i+1];
+        assign index[i] = g_level[level-1].valid[2*i] ? g_level[level-1].index[2*i] :
+            (g_level[level-1].index[2*i+1] | IDX_W'(1 << (level - 1)));
       end
     end
-    pick_valid = node_valid[LEVELS][0];
-    pick_index = node_index[LEVELS][0];
   end
+
+  assign pick_valid = g_level[LEVELS].valid[0];
+  assign pick_index = g_level[LEVELS].index[0];
 
   // FREE MAP AND PICKED INDEX
   logic refill;

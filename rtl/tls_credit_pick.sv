@@ -30,34 +30,33 @@ module tls_credit_pick #(
   assign wide = {req_i, req_i & above};
 
   // PRIORITY TREE
-  logic [LEVELS:0][LEAVES-1:0] node_valid;
-  logic [LEVELS:0][LEAVES-1:0][LEVELS-1:0] node_index;
   logic [LEVELS-1:0] wide_index;
 
-  always_comb begin
-    for (int unsigned level = 0; level <= LEVELS; level++) begin
-      for (int unsigned i = 0; i < LEAVES; i++) begin
-        node_valid[level][i] = 1'b0;
-        node_index[level][i] = '0;
-      end
-    end
-    for (int unsigned i = 0; i < WIDE; i++) begin
-      node_valid[0][i] = wide[i];
-    end
-    for (int unsigned level = 0; level < LEVELS; level++) begin
-      for (int unsigned i = 0; i < (LEAVES >> (level + 1)); i++) begin
-        node_valid[level+1][i] = node_valid[level][2*i] || node_valid[level][2*i+1];
-        if (node_valid[level][2*i]) begin
-          node_index[level+1][i] = node_index[level][2*i];
-        end else begin
-          node_index[level+1][i] = node_index[level][2*i+1] | LEVELS'(1 << level);
+  for (genvar level = 0; level <= LEVELS; level++) begin : g_level
+    localparam int unsigned WIDTH = LEAVES >> level;
+    logic [WIDTH-1:0] valid;
+    logic [WIDTH-1:0][LEVELS-1:0] index;
+
+    if (level == 0) begin : g_leaves
+      for (genvar i = 0; i < WIDTH; i++) begin : g_leaf
+        if (i < WIDE) begin : g_used
+          assign valid[i] = wide[i];
+        end else begin : g_pad
+          assign valid[i] = 1'b0;
         end
+        assign index[i] = '0;
+      end
+    end else begin : g_nodes
+      for (genvar i = 0; i < WIDTH; i++) begin : g_node
+        assign valid[i] = g_level[level-1].valid[2*i] || g_level[level-1].valid[2*i+1];
+        assign index[i] = g_level[level-1].valid[2*i] ? g_level[level-1].index[2*i] :
+            (g_level[level-1].index[2*i+1] | LEVELS'(1 << (level - 1)));
       end
     end
-    wide_index = node_index[LEVELS][0];
   end
 
-  assign valid_o = node_valid[LEVELS][0];
+  assign wide_index = g_level[LEVELS].index[0];
+  assign valid_o = g_level[LEVELS].valid[0];
 
   // The index is folded back without a divide, because it lies below twice the count.
   always_comb begin
