@@ -139,8 +139,9 @@ again before its RTL was written.
 8   Chunks freed after the credits return let a fast partner     minor     credits return one cycle after the chunks, and   tb_tls_credit (fills
     send into an empty free list, and bursts of frees overrun             the free list is a bitmap that takes any number  within credits never
     a one-push free list                                                  of chunks per cycle                              stall)
-9   Entry and chunk index widths are not derived from the        minor     widths from the configuration struct, with an    lint and elaboration of
-    sizes                                                                 assertion that they fit the package limits       all five builds
+9   Entry and chunk index widths are not derived from the        minor     widths from the configuration struct, with an    lint of all five builds,
+    sizes                                                                 assertion that they fit the package limits       the assertion in every
+                                                                                                                           simulation
 10  112 completion header credits cover only 61% of 1 us of      minor     not changed: the specification states the        none
     64-byte completions                                                   limit
 11  A port reset with every header entry in use has no entry     minor     one header entry per downstream port kept for    tb_tls_credit (port
