@@ -310,7 +310,8 @@ Synthesis
 
 ``make synth`` synthesizes the default build (four downstream ports,
 256-byte payload) for ASAP7 and times it at 533 MHz before placement. It is
-outside continuous integration and runs three steps:
+outside continuous integration, takes about an hour (most of it in ABC) and
+runs three steps:
 
 1. The wrapper testbench on the macro path.
 2. The synthesis step of OpenROAD-flow-scripts in ``$FLOW_HOME`` with
