@@ -224,6 +224,10 @@ instead (four dwords with data, three without).
 * When ``eg_drain_i[e]`` is high the egress pops P and Cpl heads and releases
   them without credits or transmission. An NP head, or an NP granted but not
   yet started, is relinked instead (below).
+* The arbiter uses ``eg_drain_i[e]`` and ``eg_hold_i[e]`` in the cycle they
+  change. The egress stream registers ``eg_drain_i[e]`` first, so it ends its
+  current TLP one cycle later and the link status inputs stay off the read
+  request path. A read issued in that cycle is ended like any other.
 * An ``MRdLk`` granted from source 0 locks egress e to source 0 until an
   Unlock message from source 0 passes it.
 * At egress 0 an ``ACT_CONSUME`` head is popped, shown on ``consume_o`` for

@@ -61,6 +61,7 @@ module tls_xbar
   localparam logic [UP_DWC_W-1:0] CPL_HDR_DW = UP_DWC_W'(3);
 
   // ARBITERS AND EGRESS STREAMS
+  logic         [NUM_PORTS-1:0]                choice_valid;
   logic         [NUM_PORTS-1:0]                start_valid;
   logic         [NUM_PORTS-1:0]                start_msg;
   logic         [NUM_PORTS-1:0]                start_drop;
@@ -123,6 +124,7 @@ module tls_xbar
         .pop_cls_o      (pop_cls_o[e]),
         .consume_valid_o(eg_consume_valid_o[e]),
         .consume_o      (eg_consume_o[e]),
+        .choice_valid_o (choice_valid[e]),
         .start_valid_o  (start_valid[e]),
         .start_msg_o    (start_msg[e]),
         .start_drop_o   (start_drop[e]),
@@ -142,6 +144,7 @@ module tls_xbar
         .rst_ni         (rst_ni),
         .port_rst_i     (port_rst_i[e]),
         .drain_i        (eg_drain_i[e]),
+        .choice_valid_i (choice_valid[e]),
         .start_valid_i  (start_valid[e]),
         .start_msg_i    (start_msg[e]),
         .start_drop_i   (start_drop[e]),

@@ -27,6 +27,7 @@ module tls_xbar_arb
     output tls_class_e pop_cls_o,
     output logic consume_valid_o,
     output tls_credit_use_t consume_o,
+    output logic choice_valid_o,
     output logic start_valid_o,
     output logic start_msg_o,
     output logic start_drop_o,
@@ -255,6 +256,7 @@ module tls_xbar_arb
   assign consume_valid_o = fire && sel_charge_q;
   assign consume_o = '{cls: sel_info_q.cls, dcred: sel_info_q.dcred};
   assign msg_ready_o = fire && sel_msg_q;
+  assign choice_valid_o = arb_valid_q;
   assign start_valid_o = fire;
   assign start_msg_o = sel_msg_q;
   assign start_drop_o = sel_drop_q;

@@ -11,6 +11,7 @@ module tls_xbar_egress
     input  logic                            rst_ni,
     input  logic                            port_rst_i,
     input  logic                            drain_i,
+    input  logic                            choice_valid_i,   // a choice waits for its grant
     input  logic                            start_valid_i,
     input  logic                            start_msg_i,
     input  logic                            start_drop_i,
@@ -116,7 +117,19 @@ module tls_xbar_egress
   logic            x_mark_q;
   logic            clear;
 
-  assign clear = port_rst_i && drain_i;
+  // The stream reacts to a drain one cycle after the arbiter, which keeps the link status
+  // inputs off the read request path. A read issued in that cycle is ended like any other.
+  logic            drain_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drain_q <= 1'b0;
+    end else begin
+      drain_q <= drain_i;
+    end
+  end
+
+  assign clear = port_rst_i && drain_q;
 
   // ENTRY LOOKUPS
   // Written and aborted state are both sampled one cycle before they are used, so a word
@@ -144,10 +157,12 @@ module tls_xbar_egress
   logic           aux_ok;
   logic           aux_single;  // word 0 is the last word
 
-  // The second lookup serves a grant when there is one, and the waiting slot otherwise.
-  assign aux_src = start_valid_i ? start_src_i : next_q.src;
-  assign aux_entry = start_valid_i ? start_entry_i : next_q.entry;
-  assign aux_single = start_valid_i ?
+  // The second lookup serves the arbiter's choice when there is one, and the waiting slot
+  // otherwise. The waiting slot is empty while a choice is pending, and selecting on the
+  // choice rather than its grant keeps the grant off the lookup path.
+  assign aux_src = choice_valid_i ? start_src_i : next_q.src;
+  assign aux_entry = choice_valid_i ? start_entry_i : next_q.entry;
+  assign aux_single = choice_valid_i ?
       ((start_info_i.action != ACT_FORWARD) || (start_info_i.nwords <= tls_widx_t'(1))) :
       (next_q.last_widx == '0);
 
@@ -220,7 +235,7 @@ module tls_xbar_egress
   assign cur_stream = cur_q.valid && !cur_q.msg && !cur_q.drop
       && ((cur_q.action == ACT_FORWARD) || (cur_q.action == ACT_CPL_GEN));
   assign cur_quick = cur_q.valid && !cur_q.msg && !cur_stream;
-  assign terminate = cur_stream && (cur_q.aborted || drain_i);
+  assign terminate = cur_stream && (cur_q.aborted || drain_q);
   assign drop_now = terminate && !cur_q.started;
   assign inject_msg = cur_q.valid && cur_q.msg && room;
 
@@ -246,7 +261,7 @@ module tls_xbar_egress
   assign pulse_to_cur = sent_pulse_q && held_empty;
   assign cur_sop_sent = cur_q.sop_sent || pulse_to_cur;
   assign held_release = sent_pulse_q && !held_empty;
-  assign held_relink = (drain_i || flush_q) && !held_empty && !sent_pulse_q && !relink_valid_q;
+  assign held_relink = (drain_q || flush_q) && !held_empty && !sent_pulse_q && !relink_valid_q;
   assign held_pop = held_release || held_relink;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -255,7 +270,7 @@ module tls_xbar_egress
       flush_q      <= 1'b0;
     end else begin
       sent_pulse_q <= HOLDS_NP && tx_mark_sent_i;
-      flush_q      <= HOLDS_NP && (drain_i || flush_q) && !held_empty;
+      flush_q      <= HOLDS_NP && (drain_q || flush_q) && !held_empty;
     end
   end
 
@@ -285,7 +300,7 @@ module tls_xbar_egress
   logic cur_hold_back;
 
   assign cur_unsent = HOLDS_NP && np_forward && !cur_q.aborted && terminate && cur_q.started
-      && drain_i && !cur_sop_sent;
+      && drain_q && !cur_sop_sent;
   assign cur_relink = (((cur_quick && cur_q.drop) || drop_now) && !cur_q.aborted && np_forward)
       || cur_unsent;
   // A poisoned request still owns the mark on its first word, so it waits here as well.
@@ -308,7 +323,7 @@ module tls_xbar_egress
   assign release_now = (cur_ends && !cur_blocked && !cur_relink && !cur_q.relinked
       && !cur_hold_back) || held_release;
   assign proxy_now = cur_ends && !cur_blocked && cur_q.relinked;
-  assign refund_now = ((drop_now && !cur_blocked) || inject_poison) && !drain_i;
+  assign refund_now = ((drop_now && !cur_blocked) || inject_poison) && !drain_q;
   assign consume_now = TAKES_CONSUME && cur_quick && !cur_q.drop && !cur_q.aborted
       && (cur_q.action == ACT_CONSUME);
 
@@ -359,7 +374,7 @@ module tls_xbar_egress
     end
 
     next_upd = next_q;
-    if (!start_valid_i) begin
+    if (!choice_valid_i) begin
       next_upd.aborted = next_q.aborted || (!next_q.msg && aux_abort_seen);
       next_upd.word_ok = aux_ok;
     end
@@ -623,6 +638,13 @@ module tls_xbar_egress
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  a_start_after_choice :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start_valid_i |-> choice_valid_i);
+
+  a_choice_next_empty :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) choice_valid_i |-> !next_q.valid)
+  else $error("tls_xbar_egress: choice pending with the waiting slot taken");
+
   a_start_has_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_valid_i |-> !next_q.valid)
   else $error("tls_xbar_egress: grant with both slots taken");
