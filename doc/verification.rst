@@ -116,7 +116,7 @@ cfg_late_beat       a peer write whose second beat arrives 16 or more cycles
                     256 bits arrived before it, and one inside the window
 ct_err              a broadcast with data and unicast writes down and up
                     that fail after cut-through began (RX error flag, two
-                    dwords short, two dwords long, a beat long), with egresses
+                    dwords short or long, a beat short or long), with egresses
                     started, short of credits and with ``tx_ready`` low, and
                     the partner's credits counted after a poisoned end
 upstream_rate       every downstream port writing upstream at its link rate,

@@ -498,8 +498,9 @@
     endfunction
 
     // kind: 0 broadcast, 1 unicast down to a ready port, 2 unicast down to a waiting port,
-    // 3 unicast up. error: 0 RX error flag, 1 two dwords short, 2 two dwords long, 3 a whole
-    // beat long, so every dword the header promises can arrive before the last beat.
+    // 3 unicast up. error: 0 RX error flag, 1 a whole beat short, 2 a whole beat long, so every
+    // dword the header promises can arrive before the last beat, 3 two dwords short, 4 two
+    // dwords long.
     task ct_case(int unsigned kind, int unsigned error);
       int unsigned src = (kind == 3) ? 1 : 0;
       int unsigned lanes = (src == 0) ? 8 : 4;
@@ -510,7 +511,7 @@
       longint unsigned poisoned_before[MAX_PORTS];
       longint unsigned out_before[MAX_PORTS];
       tb_tlp t;
-      string errs[4] = '{"RX error flag", "short", "long", "a beat long"};
+      string errs[5] = '{"RX error flag", "a beat short", "a beat long", "short", "long"};
       string kinds[4] = '{"broadcast", "unicast down", "unicast to a waiting port", "unicast up"};
 
       // roles of the egresses
@@ -539,9 +540,10 @@
       // the failing TLP, held before its last beat
       t = ct_tlp(kind, src, (kind == 2) ? 2 : 1);
       if (error == 0) t.inject_err = 1;
-      for (int k = 0; k < 2 && error == 1; k++) void'(t.dw.pop_back());
-      for (int k = 0; k < 2 && error == 2; k++) t.dw.push_back(random_dw());
-      for (int k = 0; k < lanes && error == 3; k++) t.dw.push_back(random_dw());
+      for (int k = 0; k < lanes && error == 1; k++) void'(t.dw.pop_back());
+      for (int k = 0; k < lanes && error == 2; k++) t.dw.push_back(random_dw());
+      for (int k = 0; k < 2 && error == 3; k++) void'(t.dw.pop_back());
+      for (int k = 0; k < 2 && error == 4; k++) t.dw.push_back(random_dw());
       model.port[src].hold_beat = (t.dw.size() - 1) / lanes;
       for (int p = 0; p < NUM_PORTS; p++) begin
         poisoned_before[p] = model.port[p].poisoned_out;
@@ -587,7 +589,7 @@
       settle();
       ct_started_cases = 0;
       for (int kind = 0; kind < 4; kind++)
-      for (int error = 0; error < 4; error++) ct_case(kind, error);
+      for (int error = 0; error < 5; error++) ct_case(kind, error);
       if (ct_started_cases == 0) $fatal(1, "ct_err: no failing TLP ever started at an egress");
     endtask
 
