@@ -59,6 +59,7 @@
       int unsigned rounds = 40000 / period;
       bit [MAX_PORTS-1:0] idle_ports = downstream_ports() & ~MAX_PORTS'(1 << busy);
       longint unsigned wakes[MAX_PORTS];
+      longint unsigned carried[MAX_PORTS];
       bit below = 0;
       enumerate();
       settle();
@@ -68,6 +69,7 @@
       wait_asleep(idle_ports, 200, "clock_gate");
       for (int p = 0; p < NUM_PORTS; p++) begin
         wakes[p] = model.port[p].l1_entries;
+        carried[p] = model.port[p].tlps_out;
         clk_en_on[p] = 0;
       end
       clk_en_cycles  = 0;
@@ -88,9 +90,12 @@
         if (idle_ports[p] && model.port[p].l1_entries != wakes[p])
           $display("clock_gate: idle port %0d left L1 during the measurement", p);
       end
-      if (model.port[busy].tlps_out < rounds || model.port[0].tlps_out < rounds)
-        $fatal(1, "clock_gate: the busy port carried %0d and %0d of %0d writes",
-               model.port[busy].tlps_out, model.port[0].tlps_out, rounds);
+      drain();
+      if (model.port[busy].tlps_out - carried[busy] != rounds ||
+          model.port[0].tlps_out - carried[0] != rounds)
+        $fatal(1, "clock_gate: %0d writes down and %0d up left the switch, %0d each were sent",
+               model.port[busy].tlps_out - carried[busy], model.port[0].tlps_out - carried[0],
+               rounds);
       if (below) $fatal(1, "clock_gate: an idle port's clock enable was off below 95%% of cycles");
     endtask
 
