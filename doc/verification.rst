@@ -98,6 +98,9 @@ msi                 the slot event of every downstream bridge with its MSI
                     no MSI from the upstream bridge
 err_merge           errors of two kinds repeated at every bridge while port 0
                     has no posted credits, one message of each kind sent
+intx_burst          one to five changes of one wire while port 0 has no
+                    posted credits: at most two messages, alternating, ending
+                    at the wire's level
 regs_header         every macro of ``sw/tls_regs.h`` against the register
                     section
 ==================  ==========================================================

@@ -274,6 +274,7 @@ package tb_tls_agent_pkg;
     int unsigned split_pct;
     int unsigned max_payload;
     int unsigned msgs[bit [23:0]];  // messages received, by requester ID and code
+    bit [23:0] msg_order[$];  // requester ID and code of every message, in arrival order
 
     function new(tb_port_ctl port_ctl);
       ctl = port_ctl;
@@ -296,6 +297,7 @@ package tb_tls_agent_pkg;
         K_MSG, K_MSGD: begin
           bit [23:0] key = {t.requester_id(), t.msg_code()};
           msgs[key] = msgs.exists(key) ? msgs[key] + 1 : 1;
+          msg_order.push_back(key);
         end
         default: $fatal(1, "[%0d] root: no handler for %s", cycle, t.describe());
       endcase

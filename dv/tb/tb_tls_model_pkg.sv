@@ -1173,6 +1173,18 @@ package tb_tls_model_pkg;
           end else if (found_bad_order < 0) found_bad_order = i;
         end
       end
+      // an optional TLP identical to a required one is kept for the case that only one leaves
+      if (found >= 0 && pend[egress][found].optional) begin
+        for (int i = found + 1; i < pend[egress].size(); i++) begin
+          tb_expect x = pend[egress][found];
+          tb_expect y = pend[egress][i];
+          bit same = !y.optional && y.src == x.src && y.tlp.dw == x.tlp.dw;
+          if (same && order_ok(egress, i)) begin
+            found = i;
+            break;
+          end
+        end
+      end
       if (found < 0 && found_bad_order >= 0) begin
         e = pend[egress][found_bad_order];
         for (int i = 0; i < found_bad_order; i++) begin

@@ -1307,7 +1307,7 @@ package tb_tls_test_pkg;
       // partner credits are advertised at link up, so finite ones are chosen before reset
       case (test_name)
         "random", "power_refuse": random_knobs(1);
-        "intx_pulse", "intx_reset", "err_merge":
+        "intx_pulse", "intx_reset", "err_merge", "intx_burst":
         model.port[0].set_partner_credits(4, 64, 4, 4, 8, 128);
         "order_np": begin
           model.port[0].set_partner_credits(8, 64, 2, 2, 8, 64);
@@ -1349,6 +1349,7 @@ package tb_tls_test_pkg;
         "intx_reset": test_intx_reset();
         "msi": test_msi();
         "err_merge": test_err_merge();
+        "intx_burst": test_intx_burst();
         "regs_header": test_regs_header();
         default: $fatal(1, "no test named %s", test_name);
       endcase

@@ -1013,6 +1013,68 @@
       end
     endtask
 
+    // Changes of one wire while port 0 has no posted credits: the last level gets through
+    task test_intx_burst();
+      enumerate();
+      settle();
+      for (int p = 0; p < MAX_PORTS; p++) for (int x = 0; x < 4; x++) intx_wire[p][x] = 0;
+      for (int round = 0; round < 12; round++) begin
+        int unsigned x = round % 4;
+        int unsigned changes = rand_range(1, 5);
+        int unsigned mark;
+        bit start_level = intx_wire[1][x];
+        bit level = start_level;
+        int unsigned sent = 0;
+
+        // port 0's partner keeps its credits until the changes are all in
+        model.port[0].hold_until = cycle + 800;
+        for (int w = 0; w < 6; w++)
+        mem_write(2, agent_rid(2), HOST_LOW + 64'h2_0000 + 64'h100 * w, 64);
+        wait_cycles(150);
+        mark = root.msg_order.size();
+        for (int k = 0; k < changes; k++) begin
+          intx_send(1, x, !intx_wire[1][x]);
+          wait_cycles(rand_range(0, 8));
+        end
+        // messages the model may or may not see must leave before the drain forgets them
+        while (cycle < model.port[0].hold_until + 200) @(tick);
+        quiet();
+
+        // alternating levels, at most two, ending at the wire's level
+        for (int i = mark; i < root.msg_order.size(); i++) begin
+          bit [23:0] key = root.msg_order[i];
+          bit [7:0] code = key[7:0];
+          bit upstream_id = key[23:8] == bridge_rid(0);
+          if (!upstream_id || code < CODE_ASSERT_INTA || code > CODE_DEASSERT_INTA + 3) continue;
+          if (code[1:0] != 2'(x))
+            $fatal(
+                1,
+                "[%0d] intx_burst: wire %0d changed while only wire %0d was driven",
+                cycle,
+                code[1:0],
+                x
+            );
+          if ((code < CODE_DEASSERT_INTA) == level)
+            $fatal(1, "[%0d] intx_burst: wire %0d sent %02h at level %0d", cycle, x, code, level);
+          level = (code < CODE_DEASSERT_INTA);
+          sent++;
+        end
+        $display("intx_burst: wire %0d, %0d changes from level %0d, %0d messages", x, changes,
+                 start_level, sent);
+        if (level != intx_wire[1][x] || sent > 2)
+          $fatal(
+              1,
+              "[%0d] intx_burst: %0d changes of wire %0d gave %0d messages ending at %0d",
+              cycle,
+              changes,
+              x,
+              sent,
+              level
+          );
+      end
+      for (int x = 0; x < 4; x++) if (intx_wire[1][x]) intx_step(1, x, 0, "intx_burst release");
+    endtask
+
     // REGISTER HEADER
     // Values typed from the register section, one entry per macro of the header
     int unsigned header_expect[string];
