@@ -275,6 +275,7 @@ package tb_tls_agent_pkg;
     int unsigned max_payload;
     int unsigned msgs[bit [7:0]];  // messages received, by code
     int unsigned msgs_from[bit [23:0]];  // messages received, by requester ID and code
+    bit [23:0] msg_order[$];  // requester ID and code of every message, in arrival order
 
     function new(tb_port_ctl port_ctl);
       ctl = port_ctl;
@@ -298,6 +299,7 @@ package tb_tls_agent_pkg;
           bit [23:0] key = {t.requester_id(), t.msg_code()};
           msgs[t.msg_code()] = msgs.exists(t.msg_code()) ? msgs[t.msg_code()] + 1 : 1;
           msgs_from[key] = msgs_from.exists(key) ? msgs_from[key] + 1 : 1;
+          msg_order.push_back(key);
         end
         default: $fatal(1, "[%0d] root: no handler for %s", cycle, t.describe());
       endcase

@@ -1314,7 +1314,7 @@ package tb_tls_test_pkg;
       // partner credits are advertised at link up, so finite ones are chosen before reset
       case (test_name)
         "random", "power_refuse": random_knobs(1);
-        "intx_pulse", "intx_reset", "err_merge":
+        "intx_pulse", "intx_reset", "err_merge", "intx_burst":
         model.port[0].set_partner_credits(4, 64, 4, 4, 8, 128);
         "reset_np", "ct_err": core_pre_reset();
         "order_np": begin
@@ -1371,6 +1371,7 @@ package tb_tls_test_pkg;
         "intx_reset": test_intx_reset();
         "msi": test_msi();
         "err_merge": test_err_merge();
+        "intx_burst": test_intx_burst();
         "regs_header": test_regs_header();
         "reset_np": test_reset_np();
         "locked": test_locked();
