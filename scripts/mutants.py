@@ -74,7 +74,7 @@ def draw(args):
     taken = {(row["file"], row["line"]) for row in existing}
     shares = dict(item.split("=") for item in args.share)
     rows = list(existing)
-    next_id = len(existing) + 1
+    next_id = max((int(row["id"][1:]) for row in existing), default=0) + 1
     for unit, count in shares.items():
         files = [os.path.join("rtl", name) for name in sorted(os.listdir("rtl"))
                  if name.startswith(unit) and name.endswith(".sv")]
