@@ -21,12 +21,12 @@ Build parameters
 The build is selected by two macros, ``TLS_NUM_DSP`` (N) and ``TLS_MPS`` (the
 largest Max_Payload_Size in bytes).
 
-=========  =======  ====================================================
-Macro      Default  Values
-=========  =======  ====================================================
-TLS_NUM_DSP  4      2, 4, 8
-TLS_MPS    256      128, 256, 512
-=========  =======  ====================================================
+===========  =======  ====================================================
+Macro        Default  Values
+===========  =======  ====================================================
+TLS_NUM_DSP  4        2, 4, 8
+TLS_MPS      256      128, 256, 512
+===========  =======  ====================================================
 
 The core runs on one clock, ``clk_i``, with a target of 533 MHz. ``rst_ni``
 is an active-low asynchronous reset. ``test_en_i`` forces every clock gate
@@ -45,50 +45,50 @@ dwords). Otherwise the two are the same.
 
 Request struct (DLL and LTSSM to switch):
 
-==============  =====  =========================================================
-Field           Width  Meaning
-==============  =====  =========================================================
-rx_valid        1      a receive beat is offered
-rx_sop          1      first beat of a TLP
-rx_eop          1      last beat of a TLP
-rx_dw_count     4 / 3  valid dwords in this beat, 1 to 8 (upstream) or 1 to 4
-rx_err          1      on the last beat: the DLL discards this TLP and replays it
+==============  =======  =========================================================
+Field           Width    Meaning
+==============  =======  =========================================================
+rx_valid        1        a receive beat is offered
+rx_sop          1        first beat of a TLP
+rx_eop          1        last beat of a TLP
+rx_dw_count     4 / 3    valid dwords in this beat, 1 to 8 (upstream) or 1 to 4
+rx_err          1        on the last beat: the DLL discards this TLP and replays it
 rx_data         256/128  dword i in bits 32i+31 to 32i
-tx_ready        1      the DLL takes the transmit beat offered
-fc_in_valid     1      a flow-control value from the link partner
-fc_in_init      1      the value is an InitFC (1) or an UpdateFC (0)
-fc_in_type      2      0 posted, 1 non-posted, 2 completion
-fc_in_hdr       8      header credit value
-fc_in_data      12     data credit value
-fc_out_ready    1      the DLL takes the credit value offered
-link_up         1      the data link layer is up
-link_state      3      0 down, 1 L0, 2 L0s, 3 L1, 4 recovery, 5 hot reset
-pm_accept       1      one-cycle pulse: the power request is accepted
-pm_refuse       1      one-cycle pulse: the power request is refused
-hot_reset       1      hot reset received (upstream port only)
-==============  =====  =========================================================
+tx_ready        1        the DLL takes the transmit beat offered
+fc_in_valid     1        a flow-control value from the link partner
+fc_in_init      1        the value is an InitFC (1) or an UpdateFC (0)
+fc_in_type      2        0 posted, 1 non-posted, 2 completion
+fc_in_hdr       8        header credit value
+fc_in_data      12       data credit value
+fc_out_ready    1        the DLL takes the credit value offered
+link_up         1        the data link layer is up
+link_state      3        0 down, 1 L0, 2 L0s, 3 L1, 4 recovery, 5 hot reset
+pm_accept       1        one-cycle pulse: the power request is accepted
+pm_refuse       1        one-cycle pulse: the power request is refused
+hot_reset       1        hot reset received (upstream port only)
+==============  =======  =========================================================
 
 Response struct (switch to DLL and LTSSM):
 
-==============  =====  =========================================================
-Field           Width  Meaning
-==============  =====  =========================================================
-rx_ready        1      the switch takes the receive beat offered
-tx_valid        1      a transmit beat is offered
-tx_sop          1      first beat of a TLP
-tx_eop          1      last beat of a TLP
-tx_dw_count     4 / 3  valid dwords in this beat
-tx_poison       1      on the last beat: the DLL nullifies this TLP
+==============  =======  =========================================================
+Field           Width    Meaning
+==============  =======  =========================================================
+rx_ready        1        the switch takes the receive beat offered
+tx_valid        1        a transmit beat is offered
+tx_sop          1        first beat of a TLP
+tx_eop          1        last beat of a TLP
+tx_dw_count     4 / 3    valid dwords in this beat
+tx_poison       1        on the last beat: the DLL nullifies this TLP
 tx_data         256/128  dword i in bits 32i+31 to 32i
-fc_out_valid    1      a credit value of this port is offered
-fc_out_type     2      0 posted, 1 non-posted, 2 completion
-fc_out_hdr      8      header credits allocated (modulo 256)
-fc_out_data     12     data credits allocated (modulo 4096)
-fc_init_ready   1      the port can take InitFC values and traffic
-pm_req          2      0 none, 1 L0s, 2 L1, held until accepted or refused
-pm_exit         1      request to return the link to L0, held until L0
-hot_reset_out   1      hold the link partner in hot reset (downstream only)
-==============  =====  =========================================================
+fc_out_valid    1        a credit value of this port is offered
+fc_out_type     2        0 posted, 1 non-posted, 2 completion
+fc_out_hdr      8        header credits allocated (modulo 256)
+fc_out_data     12       data credits allocated (modulo 4096)
+fc_init_ready   1        the port can take InitFC values and traffic
+pm_req          2        0 none, 1 L0s, 2 L1, held until accepted or refused
+pm_exit         1        request to return the link to L0, held until L0
+hot_reset_out   1        hold the link partner in hot reset (downstream only)
+==============  =======  =========================================================
 
 Streams
 ~~~~~~~

@@ -11,19 +11,19 @@ in the interface specification (``interface.rst``).
 Units
 -----
 
-==================  ==========  ====================================================
-Unit                Instances   Job
-==================  ==========  ====================================================
-tls_xbar_upsize     per dn port pairs 128-bit receive beats into 256-bit words
-tls_ingress         per port    word-0 decode, checks, routing, descriptor
-tls_credit          per port    header store, payload chunks, free lists, credits
-tls_order           per egress  linked-list queues per source and class, eligibility
-tls_xbar            one         arbitration, read scheduling, crossbar, output FIFOs
-tls_xbar_downsize   per dn port splits 256-bit words into 128-bit transmit beats
-tls_cfg             one         Type 1 configuration space of every bridge
-tls_msg             one         completions built by the switch, generated messages, MSI
-tls_pm              one         link power, port resets, clock enables
-==================  ==========  ====================================================
+==================  ===========  ====================================================
+Unit                Instances    Job
+==================  ===========  ====================================================
+tls_xbar_upsize     per dn port  pairs 128-bit receive beats into 256-bit words
+tls_ingress         per port     word-0 decode, checks, routing, descriptor
+tls_credit          per port     header store, payload chunks, free lists, credits
+tls_order           per egress   linked-list queues per source and class, eligibility
+tls_xbar            one          arbitration, read scheduling, crossbar, output FIFOs
+tls_xbar_downsize   per dn port  splits 256-bit words into 128-bit transmit beats
+tls_cfg             one          Type 1 configuration space of every bridge
+tls_msg             one          completions built by the switch, generated messages, MSI
+tls_pm              one          link power, port resets, clock enables
+==================  ===========  ====================================================
 
 Conventions
 -----------

@@ -76,131 +76,131 @@ register contents (``+verilator+rand+reset+2``).
 Tests
 -----
 
-==================  ==========================================================
-Test                What it does
-==================  ==========================================================
-smoke               configuration read of the upstream bridge
-enum                enumeration, every listed register of every bridge and
-                    the capability chain
-cfg                 configuration reads and writes of the switch and through
-                    it, Type 1 to Type 0 conversion
-mem_down, mem_up    memory writes and reads with split completions, down,
-                    up and to peers
-ur                  unroutable requests answered with UR completions
-cross4k             a request crossing a 4 KB boundary is dropped and logged
-msg                 INTx wires, power messages and error messages
-latency             single TLPs through an idle switch in both directions,
-                    16-cycle target
-throughput          max-payload posted writes from port 0 spread over the
-                    downstream ports, 95% target
-random              mixed random traffic with backpressure from every agent
-rx_err              TLPs ended with the RX error flag on every port, replays
-order_np            NP credits withheld at one port while posted writes and
-                    completions must pass
-power, power_refuse ASPM entry and exit, refused and delayed requests, the
-                    32-cycle upstream L1 target
-clock_gate          one downstream port carries max-payload writes both ways
-                    at half its line rate while the others sleep, and the
-                    idle ports' clock enables are counted, 95% target
-up_l1               seven kinds of last TLP, among them ones that wake a
-                    downstream port, each followed by upstream L1 with the
-                    reset timers, first with ASPM L1 on port 0 and then
-                    with L0s and L1, 32-cycle target
-l1_race             TLPs sent into an outstanding L1 request of a
-                    downstream port and of port 0, at every offset across
-                    the partner's answer
-pme_sleep           PME_Turn_Off while a PM_PME from a sleeping port is on
-                    its way upstream, with a slow port and a slow root
-pme_none            PME_Turn_Off with every downstream port down or in
-                    Secondary Bus Reset
-pme_reset           a port reset by link down or Secondary Bus Reset while it
-                    owes a PME_TO_Ack and its Assert_INTA waits behind its
-                    writes
-d3hot_l1            L1 entry of bridges in D3hot with ASPM off and the
-                    entry timers at 255, configuration reads and PM_PME
-                    through them
-pm_link_up          a downstream link comes up around the cycle port 0
-                    would request L1
-pm_link_down        a downstream link in L0 that owes a PME_TO_Ack goes
-                    down while the rest of the switch sleeps
-pme_stray_reset     port resets with no PME_Turn_Off outstanding, behind
-                    writes to a stalled port 0
-pme_stale_marker    a port comes back up while its reset is still queued
-                    behind its writes, then owes an answer of its own
-pme_reset_pme       a port resets after PME_Turn_Off with its PM_PME still
-                    queued toward a stalled port 0
-pme_late_up         a downstream link comes up after PME_Turn_Off was
-                    queued and owes nothing
-pme_wake            PME_Turn_Off from an awake root to sleeping downstream
-                    ports
-reset_link_down     a downstream link drops under traffic
-reset_sbr           Secondary Bus Reset under traffic
-reset_hot           upstream hot reset under traffic
-reset_core          ``rst_ni`` under traffic
-aer_4k              requests crossing a 4 KB boundary at every port: dropped,
-                    logged as Malformed TLP with the first error pointer and
-                    the header log, Device Status, and ERR_FATAL or
-                    ERR_NONFATAL with the bridge's ID as severity, mask,
-                    Device Control and SERR# Enable decide
-aer_enables         UR on posted and non-posted requests, malformed,
-                    unexpected completion and poisoned TLP at every port,
-                    with each reporting enable, SERR# Enable, mask, severity
-                    and advisory mask flipped from all on and from all off;
-                    RW1C clearing, sticky fields kept over hot reset and
-                    cleared by ``rst_ni``
-err_fwd             ERR_COR, ERR_NONFATAL and ERR_FATAL from below under
-                    random SERR# Enable bits, some replayed, Secondary Status
-acs_redirect        peer requests and completions (with and without RO) under
-                    every ACS control, spoofed requester IDs answered with CA
-                    or dropped and logged
-intx_multi          INTx from several ports on one upstream wire and on
-                    different wires, repeated and random changes
-intx_reset          a port reset releasing its wires behind its posted
-                    writes to port 0, with and without another port holding
-                    the same upstream wire
-msi                 the slot event of every downstream bridge with its MSI
-                    address (32 and 64 bits) and data, each of the five
-                    enables off and then on again with the event pending, and
-                    no MSI from the upstream bridge
-err_merge           errors of two kinds repeated at every bridge while port 0
-                    has no posted credits, one message of each kind sent
-intx_burst          one to five changes of one wire while port 0 has no
-                    posted credits: at most two messages, alternating, ending
-                    at the wire's level
-regs_header         every macro of ``sw/tls_regs.h`` against the register
-                    section
-reset_np            non-posted requests (memory and I/O reads, I/O writes,
-                    configuration reads, peer reads) held at a port by
-                    withheld credits while it resets, once by Secondary Bus
-                    Reset and once by link down, with the endpoint's own
-                    completions and writes in flight
-locked              MRdLk and CplDLk, peer traffic held at the locked egress
-                    while the root's passes, Unlock, the lock cleared by a
-                    port reset, and MRdLk from a downstream port answered UR
-bus_rewrite         bus ranges of the downstream bridges rewritten 40 times
-                    while completions, ID-routed messages and configuration
-                    requests flow from the root and the endpoints
-cfg_rx_err          configuration writes to every bridge that end with the
-                    RX error flag, with a corrupted first copy that would set
-                    Secondary Bus Reset, move a window or capture another
-                    bus, and their replays, under traffic
-cfg_late_beat       a peer write whose second beat arrives 16 or more cycles
-                    after a write to P2P request redirect, one whose first
-                    256 bits arrived before it, and one inside the window
-ct_err              a broadcast with data and unicast writes down and up
-                    that fail after cut-through began (RX error flag, two
-                    dwords short or long, a beat short or long), with egresses
-                    started, short of credits and with ``tx_ready`` low, and
-                    the partner's credits counted after a poisoned end
-upstream_rate       every downstream port writing upstream at its link rate,
-                    then one port at a beat every cycle read cut-through by
-                    the upstream egress, throughput printed
-credit_rtt          UpdateFC values held 533 cycles (1 us) while the sender
-                    offers posted writes alone or completions alone of 128,
-                    256 and Max_Payload_Size bytes at its link rate, into
-                    port 0 and into port 1, failing below 95% of the
-                    offered beats
-==================  ==========================================================
+====================  ==========================================================
+Test                  What it does
+====================  ==========================================================
+smoke                 configuration read of the upstream bridge
+enum                  enumeration, every listed register of every bridge and
+                      the capability chain
+cfg                   configuration reads and writes of the switch and through
+                      it, Type 1 to Type 0 conversion
+mem_down, mem_up      memory writes and reads with split completions, down,
+                      up and to peers
+ur                    unroutable requests answered with UR completions
+cross4k               a request crossing a 4 KB boundary is dropped and logged
+msg                   INTx wires, power messages and error messages
+latency               single TLPs through an idle switch in both directions,
+                      16-cycle target
+throughput            max-payload posted writes from port 0 spread over the
+                      downstream ports, 95% target
+random                mixed random traffic with backpressure from every agent
+rx_err                TLPs ended with the RX error flag on every port, replays
+order_np              NP credits withheld at one port while posted writes and
+                      completions must pass
+power, power_refuse   ASPM entry and exit, refused and delayed requests, the
+                      32-cycle upstream L1 target
+clock_gate            one downstream port carries max-payload writes both ways
+                      at half its line rate while the others sleep, and the
+                      idle ports' clock enables are counted, 95% target
+up_l1                 seven kinds of last TLP, among them ones that wake a
+                      downstream port, each followed by upstream L1 with the
+                      reset timers, first with ASPM L1 on port 0 and then
+                      with L0s and L1, 32-cycle target
+l1_race               TLPs sent into an outstanding L1 request of a
+                      downstream port and of port 0, at every offset across
+                      the partner's answer
+pme_sleep             PME_Turn_Off while a PM_PME from a sleeping port is on
+                      its way upstream, with a slow port and a slow root
+pme_none              PME_Turn_Off with every downstream port down or in
+                      Secondary Bus Reset
+pme_reset             a port reset by link down or Secondary Bus Reset while it
+                      owes a PME_TO_Ack and its Assert_INTA waits behind its
+                      writes
+d3hot_l1              L1 entry of bridges in D3hot with ASPM off and the
+                      entry timers at 255, configuration reads and PM_PME
+                      through them
+pm_link_up            a downstream link comes up around the cycle port 0
+                      would request L1
+pm_link_down          a downstream link in L0 that owes a PME_TO_Ack goes
+                      down while the rest of the switch sleeps
+pme_stray_reset       port resets with no PME_Turn_Off outstanding, behind
+                      writes to a stalled port 0
+pme_stale_marker      a port comes back up while its reset is still queued
+                      behind its writes, then owes an answer of its own
+pme_reset_pme         a port resets after PME_Turn_Off with its PM_PME still
+                      queued toward a stalled port 0
+pme_late_up           a downstream link comes up after PME_Turn_Off was
+                      queued and owes nothing
+pme_wake              PME_Turn_Off from an awake root to sleeping downstream
+                      ports
+reset_link_down       a downstream link drops under traffic
+reset_sbr             Secondary Bus Reset under traffic
+reset_hot             upstream hot reset under traffic
+reset_core            ``rst_ni`` under traffic
+aer_4k                requests crossing a 4 KB boundary at every port: dropped,
+                      logged as Malformed TLP with the first error pointer and
+                      the header log, Device Status, and ERR_FATAL or
+                      ERR_NONFATAL with the bridge's ID as severity, mask,
+                      Device Control and SERR# Enable decide
+aer_enables           UR on posted and non-posted requests, malformed,
+                      unexpected completion and poisoned TLP at every port,
+                      with each reporting enable, SERR# Enable, mask, severity
+                      and advisory mask flipped from all on and from all off;
+                      RW1C clearing, sticky fields kept over hot reset and
+                      cleared by ``rst_ni``
+err_fwd               ERR_COR, ERR_NONFATAL and ERR_FATAL from below under
+                      random SERR# Enable bits, some replayed, Secondary Status
+acs_redirect          peer requests and completions (with and without RO) under
+                      every ACS control, spoofed requester IDs answered with CA
+                      or dropped and logged
+intx_multi            INTx from several ports on one upstream wire and on
+                      different wires, repeated and random changes
+intx_reset            a port reset releasing its wires behind its posted
+                      writes to port 0, with and without another port holding
+                      the same upstream wire
+msi                   the slot event of every downstream bridge with its MSI
+                      address (32 and 64 bits) and data, each of the five
+                      enables off and then on again with the event pending, and
+                      no MSI from the upstream bridge
+err_merge             errors of two kinds repeated at every bridge while port 0
+                      has no posted credits, one message of each kind sent
+intx_burst            one to five changes of one wire while port 0 has no
+                      posted credits: at most two messages, alternating, ending
+                      at the wire's level
+regs_header           every macro of ``sw/tls_regs.h`` against the register
+                      section
+reset_np              non-posted requests (memory and I/O reads, I/O writes,
+                      configuration reads, peer reads) held at a port by
+                      withheld credits while it resets, once by Secondary Bus
+                      Reset and once by link down, with the endpoint's own
+                      completions and writes in flight
+locked                MRdLk and CplDLk, peer traffic held at the locked egress
+                      while the root's passes, Unlock, the lock cleared by a
+                      port reset, and MRdLk from a downstream port answered UR
+bus_rewrite           bus ranges of the downstream bridges rewritten 40 times
+                      while completions, ID-routed messages and configuration
+                      requests flow from the root and the endpoints
+cfg_rx_err            configuration writes to every bridge that end with the
+                      RX error flag, with a corrupted first copy that would set
+                      Secondary Bus Reset, move a window or capture another
+                      bus, and their replays, under traffic
+cfg_late_beat         a peer write whose second beat arrives 16 or more cycles
+                      after a write to P2P request redirect, one whose first
+                      256 bits arrived before it, and one inside the window
+ct_err                a broadcast with data and unicast writes down and up
+                      that fail after cut-through began (RX error flag, two
+                      dwords short or long, a beat short or long), with egresses
+                      started, short of credits and with ``tx_ready`` low, and
+                      the partner's credits counted after a poisoned end
+upstream_rate         every downstream port writing upstream at its link rate,
+                      then one port at a beat every cycle read cut-through by
+                      the upstream egress, throughput printed
+credit_rtt            UpdateFC values held 533 cycles (1 us) while the sender
+                      offers posted writes alone or completions alone of 128,
+                      256 and Max_Payload_Size bytes at its link rate, into
+                      port 0 and into port 1, failing below 95% of the
+                      offered beats
+====================  ==========================================================
 
 Each reset test sends a request in the first cycle the port accepts after
 the reset. The sweeps of ``l1_race``, ``pm_link_up`` and ``pme_sleep`` count
@@ -220,7 +220,8 @@ of ``dv/tests/cases/regression.list``. The clock enables are counted from
 from the last cycle with a beat or a credit value at any port to the cycle
 port 0 raises its L1 request.
 
-=====================================  ===========  ==================================  ===Figure                                 Target       Measured                            Test
+=====================================  ===========  ==================================  ==========
+Figure                                 Target       Measured                            Test
 =====================================  ===========  ==================================  ==========
 idle ports' clock enables off, one     at least     100% on every idle port (N = 4      clock_gate
 downstream port at half load           95%          and N = 2)
@@ -251,7 +252,7 @@ These error cases have no test yet:
   where the first error pointer and the merged message are not checked;
 * the order among messages generated by the switch, which the model treats
   as free.
-=======
+
 The credit round-trip figure is taken at the sending port. It counts the
 link slots in which the sender had a beat to send and the beats the switch
 took, from two round trips after the burst starts until the burst has been
