@@ -435,10 +435,16 @@ module tls_credit
   logic link_valid_q;
   tls_link_t link_q;
   logic link_input;
+  logic turn_off_drop;
 
-  assign link_input = word_fire && tlp_store &&
+  // A PME_Turn_Off dropped for want of a live port holds no entry but is still linked, with an
+  // empty mask, at its clean last word. The power unit answers it with its own PME_TO_Ack.
+  assign turn_off_drop = tlp_drop && !tlp_ovf && tlp_info.turn_off && in_word_i.eop &&
+      !in_word_i.fail;
+  assign link_input = word_fire && ((tlp_store &&
       ((in_word_i.sop && (tlp_info.action == ACT_FORWARD) && !sop_unlinked) ||
-       (in_word_i.eop && (tlp_info.action != ACT_FORWARD) && !in_word_i.rx_err));
+       (in_word_i.eop && (tlp_info.action != ACT_FORWARD) && !in_word_i.rx_err))) ||
+      turn_off_drop);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
