@@ -90,16 +90,26 @@ module tls_msg
   // PENDING MESSAGES
   logic [NUM_PORTS-1:0][NUM_SEVERITIES-1:0] err_pending_q;
   logic ack_pending_q;
-  logic [NUM_WIRES-1:0] intx_sent_q;  // wire levels last reported upstream
+  logic [NUM_WIRES-1:0] intx_taken_q;  // wire levels last taken into the output register
   logic [NUM_WIRES-1:0] intx_level_q;
-  logic [NUM_WIRES-1:0][1:0] intx_changes_q;  // changes not yet reported, at most two
+  logic [NUM_WIRES-1:0][1:0] intx_changes_q;  // changes not yet sent, at most two
   logic [NUM_WIRES-1:0] intx_pending;
   logic [NUM_PORTS-1:0] msi_pending_q;
 
+  // STAGED MESSAGE
+  // The flag of the message in the output register stays set until egress 0 takes it, so a
+  // request of that kind while it waits for credits is merged into it.
+  logic [NUM_PORTS-1:0][NUM_SEVERITIES-1:0] err_staged_q;
+  logic ack_staged_q;
+  logic [NUM_WIRES-1:0] intx_staged_q;
+  logic [NUM_PORTS-1:0] msi_staged_q;
+  logic leave;
+
   // A pulse shorter than the wait for egress 0 is still reported as Assert then Deassert,
-  // so up to two changes of a wire are kept. A third cancels the oldest pair.
+  // so up to two changes of a wire are kept, a staged one included. A third cancels two.
+  // When the oldest is staged, the other two are dropped instead, which leaves the same message.
   for (genvar w = 0; w < NUM_WIRES; w++) begin : g_intx_pending
-    assign intx_pending[w] = intx_changes_q[w] != 2'd0;
+    assign intx_pending[w] = intx_changes_q[w] > {1'b0, intx_staged_q[w]};
   end
 
   // SELECTION
@@ -131,7 +141,7 @@ module tls_msg
 
     for (int s = NUM_SEVERITIES - 1; s >= 0; s--) begin
       for (int p = 0; p < NUM_PORTS; p++) begin
-        if (!select_valid && err_pending_q[p][s]) begin
+        if (!select_valid && err_pending_q[p][s] && !err_staged_q[p][s]) begin
           select_valid = 1'b1;
           select_route = MSG_ROUTE_RC;
           select_code = err_code(s);
@@ -141,7 +151,7 @@ module tls_msg
       end
     end
 
-    if (!select_valid && ack_pending_q) begin
+    if (!select_valid && ack_pending_q && !ack_staged_q) begin
       select_valid = 1'b1;
       select_route = MSG_ROUTE_GATHER;
       select_code = MSG_PME_TO_ACK;
@@ -153,14 +163,14 @@ module tls_msg
       if (!select_valid && intx_pending[w]) begin
         select_valid = 1'b1;
         select_route = MSG_ROUTE_LOCAL;
-        select_code = (intx_sent_q[w] ? MSG_DEASSERT_INTA : MSG_ASSERT_INTA) | 8'(w);
+        select_code = (intx_taken_q[w] ? MSG_DEASSERT_INTA : MSG_ASSERT_INTA) | 8'(w);
         select_id = bridge_id_i[0];
         intx_clear[w] = 1'b1;
       end
     end
 
     for (int p = 0; p < NUM_PORTS; p++) begin
-      if (!select_valid && msi_pending_q[p]) begin
+      if (!select_valid && msi_pending_q[p] && !msi_staged_q[p]) begin
         select_valid = 1'b1;
         select_msi = 1'b1;
         select_id = bridge_id_i[p];
@@ -181,7 +191,8 @@ module tls_msg
   logic [7:0] msg_code_q;
   tls_id_t msg_id_q;
 
-  assign load = !msg_valid_q || msg_ready_i;
+  assign load  = !msg_valid_q || msg_ready_i;
+  assign leave = msg_valid_q && msg_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -192,8 +203,16 @@ module tls_msg
       msg_route_q <= MSG_ROUTE_RC;
       msg_code_q <= '0;
       msg_id_q <= '0;
+      err_staged_q <= '0;
+      ack_staged_q <= 1'b0;
+      intx_staged_q <= '0;
+      msi_staged_q <= '0;
     end else if (load) begin
-      msg_valid_q <= select_valid;
+      msg_valid_q   <= select_valid;
+      err_staged_q  <= err_clear;
+      ack_staged_q  <= ack_clear;
+      intx_staged_q <= intx_clear;
+      msi_staged_q  <= msi_clear;
       if (select_valid) begin
         msg_msi_q <= select_msi;
         msg_addr_q <= select_addr;
@@ -206,26 +225,26 @@ module tls_msg
   end
 
   // PENDING FLAGS
-  // A report in the cycle its flag is taken sets the flag again, so it is never lost.
+  // A request in the cycle its message leaves sets the flag again, so it is never lost.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      err_pending_q <= '0;
-      ack_pending_q <= 1'b0;
-      msi_pending_q <= '0;
-      intx_sent_q <= '0;
-      intx_level_q <= '0;
+      err_pending_q  <= '0;
+      ack_pending_q  <= 1'b0;
+      msi_pending_q  <= '0;
+      intx_taken_q   <= '0;
+      intx_level_q   <= '0;
       intx_changes_q <= '0;
     end else begin
       intx_level_q  <= intx_level;
-      err_pending_q <= (err_pending_q & ~(load ? err_clear : '0)) | err_report_i;
-      ack_pending_q <= (ack_pending_q && !(load && ack_clear)) || pme_to_ack_req_i;
-      msi_pending_q <= (msi_pending_q & ~(load ? msi_clear : '0)) | msi_req_i;
+      err_pending_q <= (err_pending_q & ~(leave ? err_staged_q : '0)) | err_report_i;
+      ack_pending_q <= (ack_pending_q && !(leave && ack_staged_q)) || pme_to_ack_req_i;
+      msi_pending_q <= (msi_pending_q & ~(leave ? msi_staged_q : '0)) | msi_req_i;
       for (int w = 0; w < NUM_WIRES; w++) begin
         if (load && intx_clear[w]) begin
-          intx_sent_q[w] <= !intx_sent_q[w];
+          intx_taken_q[w] <= !intx_taken_q[w];
         end
         case ({
-          intx_level[w] != intx_level_q[w], load && intx_clear[w]
+          intx_level[w] != intx_level_q[w], leave && intx_staged_q[w]
         })
           2'b10: intx_changes_q[w] <= (intx_changes_q[w] == 2'd2) ? 2'd1 : intx_changes_q[w] + 2'd1;
           2'b01: intx_changes_q[w] <= intx_changes_q[w] - 2'd1;
@@ -292,9 +311,30 @@ module tls_msg
   for (genvar w = 0; w < NUM_WIRES; w++) begin : g_intx_assert
     a_intx_accounted :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        (intx_sent_q[w] ^ intx_changes_q[w][0]) == intx_level_q[w])
+        (intx_taken_q[w] ^ intx_changes_q[w][0] ^ intx_staged_q[w]) == intx_level_q[w])
     else $error("tls_msg: wire %0d level not accounted by its reported changes", w);
+
+    a_intx_staged_counted :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        intx_staged_q[w] |-> intx_changes_q[w] != 2'd0)
+    else $error("tls_msg: wire %0d staged with no change waiting", w);
+
+    a_intx_two_changes :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) intx_changes_q[w] != 2'd3)
+    else $error("tls_msg: wire %0d holds three changes", w);
   end
+
+  a_staged_pending :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ((err_staged_q & ~err_pending_q) == '0) && (!ack_staged_q || ack_pending_q)
+      && ((msi_staged_q & ~msi_pending_q) == '0))
+  else $error("tls_msg: staged message without its pending flag");
+
+  a_staged_one :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot(
+      {err_staged_q, ack_staged_q, intx_staged_q, msi_staged_q}
+  ) == msg_valid_q)
+  else $error("tls_msg: output register and staged flag disagree");
 
   a_msi_aligned :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
