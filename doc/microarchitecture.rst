@@ -414,7 +414,8 @@ Messages and MSI writes come from pending flags: one per port and severity
 for error messages, one for PME_TO_Ack, a change count per upstream INTx wire
 and one per port for MSI. A fixed priority picks one flag into the output
 register, whose word and ``msg_info`` stay stable until egress 0 takes them.
-A flag set in the cycle it is taken stays set. The MSI address and data are
+The flag of the message in the register stays set until egress 0 takes it,
+so a later request of the same kind merges into that message. The MSI address and data are
 read from the bridge when the flag is picked. Every generated TLP is one
 word.
 
