@@ -748,7 +748,13 @@ uncontended cut-through latency, either direction           16 cycles
 idle ports' clock enables off, one downstream port at half  95% of
 load, after their entry timers expire                       cycles
 upstream L1 requested after the switch goes idle            32 cycles
+posted max-payload writes from every downstream port to     95% of its
+port 0 at their link rate, credits available               link rate
 ==========================================================  ==========
+
+Port 0's link rate is a 256-bit beat in 63 of 68 cycles and a downstream
+port's a 128-bit beat in 63 of 68 cycles, the share of a 533 MHz clock that
+126 Gb/s and 63 Gb/s take.
 
 Registers
 ---------

@@ -105,6 +105,7 @@ module tb_tls_port
   int unsigned train_count;
   int unsigned exit_count;
   int unsigned pm_count;
+  longint unsigned refuse_cycle;  // last refusal of a power request, 0 if none since link up
   int unsigned pm_kind;
   pm_phase_e pm_phase;
   int unsigned hot_count;
@@ -719,10 +720,24 @@ module tb_tls_port
     return ctl.send_q.size() != 0 || my_dirty[0] || my_dirty[1] || my_dirty[2];
   endfunction
 
+  // A refused request is retried only after the Hysteresis field of the bridge's power policy
+  // register. A reset of the port in between starts the machine over.
+  function automatic void check_hysteresis();
+    bit [31:0] policy;
+    if (refuse_cycle == 0) return;
+    policy = env.model.bridge[PORT].regs.exists(82) ? env.model.bridge[PORT].regs[82] : 32'h0;
+    if (cycle - refuse_cycle < longint'(policy[23:16]))
+      $fatal(1, "[%0d] port %0d: power request %0d cycles after a refusal, hysteresis is %0d",
+             cycle, PORT, cycle - refuse_cycle, policy[23:16]);
+    refuse_cycle = 0;
+  endfunction
+
   function automatic void power_step();
+    if (port_in_reset() || switch_in_reset()) refuse_cycle = 0;
     case (pm_phase)
       PM_IDLE: begin
         if (pm_req != 0 && link_state inside {3'(LINK_L0), 3'(LINK_L0S)}) begin
+          check_hysteresis();
           pm_kind  = pm_req;
           pm_count = rand_range(ctl.pm_delay_min, ctl.pm_delay_max);
           pm_phase = PM_WAIT;
@@ -737,6 +752,7 @@ module tb_tls_port
           end else begin
             pm_refuse <= 1'b1;
             ctl.refusals++;
+            refuse_cycle = cycle;
             pm_phase = PM_SETTLE;
           end
         end else pm_count--;

@@ -640,6 +640,8 @@
                writes * NUM_DSP * up_beats, cycles,
                writes * NUM_DSP * up_beats * 100 * LINK_RATE_DEN / (cycles * LINK_RATE_NUM),
                LINK_RATE_NUM, LINK_RATE_DEN);
+      if (writes * NUM_DSP * up_beats * 100 * LINK_RATE_DEN < 95 * cycles * LINK_RATE_NUM)
+        $fatal(1, "upstream_rate: port 0 below 95%% of its link rate");
       drain();
 
       // one port at 128 bits every cycle, read by the upstream egress while still arriving
@@ -660,6 +662,8 @@
       drain();
       $display("upstream_rate: port 1 alone: %0d of %0d offered beats taken (%0d%%)", taken[1],
                slots[1], taken[1] * 100 / slots[1]);
+      if (taken[1] * 100 < 95 * slots[1])
+        $fatal(1, "upstream_rate: port 1 alone took less than 95%% of its offered beats");
       if (model.lat_count != 0)
         $display("upstream_rate: first beat out %0d to %0d cycles after the first beat in, %0d beats in",
                  model.lat_min, model.lat_max, beats_of(3 + MPS_BYTES / 4, 1));
