@@ -14,6 +14,7 @@ from regress import compile_env, verilator_command  # noqa: E402
 
 TABLE = "dv/mutants/mutants.tsv"
 WAIVERS = "dv/mutants/waivers.tsv"
+PROOFS = "dv/mutants/proofs"
 FIELDS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test"]
 
 # Fixed operator list, tried in this order on a drawn line
@@ -164,6 +165,17 @@ def build_and_run(row, root, timeout, cache_dir):
     return "survived" if passed else "killed"
 
 
+def prove(row, root):
+    """Run the row's equivalence proof, the original RTL as gold and the mutated copy as gate."""
+    proof = os.path.join(root, "build", "proof")
+    shutil.copytree(os.path.join(PROOFS, row["id"]), proof)
+    shutil.copytree("rtl", os.path.join(proof, "gold"), ignore=shutil.ignore_patterns("lib", "lint"))
+    shutil.copytree(os.path.join(root, "rtl"), os.path.join(proof, "gate"),
+                    ignore=shutil.ignore_patterns("lib", "lint"))
+    result = subprocess.run(["sby", "-f", "equiv.sby"], cwd=proof, capture_output=True, text=True)
+    return result.returncode == 0 and "DONE (PASS" in result.stdout
+
+
 def run_one(row, out_dir, timeout, cache_dir):
     root = os.path.join(out_dir, row["id"])
     shutil.rmtree(root, ignore_errors=True)
@@ -173,6 +185,8 @@ def run_one(row, out_dir, timeout, cache_dir):
         verdict = "line gone"
     else:
         verdict = build_and_run(row, root, timeout, cache_dir)
+        if verdict == "survived" and os.path.isdir(os.path.join(PROOFS, row["id"])):
+            verdict = "survived, proved equivalent" if prove(row, root) else "survived, proof failed"
     shutil.rmtree(root, ignore_errors=True)
     return row, line, verdict
 
@@ -200,17 +214,20 @@ def run(args):
     waivers = read_waivers()
     not_killed = []
     waived = []
+    proved = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for row, line, verdict in pool.map(lambda item: run_one(item, args.out, args.timeout, args.cache), rows):
             if verdict == "survived" and row["id"] in waivers:
                 verdict = f"survived, waived: {waivers[row['id']]}"
                 waived.append(row["id"])
+            elif verdict == "survived, proved equivalent":
+                proved.append(row["id"])
             elif verdict != "killed":
                 not_killed.append(row["id"])
             print(f"{row['id']} {row['unit']:12} {row['file']}:{line or row['line']:<5} {verdict}", flush=True)
-    killed = len(rows) - len(not_killed) - len(waived)
-    print(f"{len(rows)} mutants, {killed} killed, waived: {' '.join(waived) or 'none'}, "
-          f"not killed: {' '.join(not_killed) or 'none'}")
+    killed = len(rows) - len(not_killed) - len(waived) - len(proved)
+    print(f"{len(rows)} mutants, {killed} killed, proved equivalent: {' '.join(proved) or 'none'}, "
+          f"waived: {' '.join(waived) or 'none'}, not killed: {' '.join(not_killed) or 'none'}")
     return 1 if not_killed else 0
 
 
