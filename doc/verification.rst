@@ -283,7 +283,7 @@ topology, and memory writes and reads reach every endpoint.
 Models
 ------
 
-``make model`` runs two Murphi models with rumur, outside continuous
+``make model`` runs three Murphi models with rumur, outside continuous
 integration.
 
 * ``order_msg`` checks the ordering rules of one source toward one egress at
@@ -299,6 +299,12 @@ integration.
   no earlier posted TLP left. It uses four entries and six TLPs of two
   classes, and it leaves out IDO, RO and counter wrap. Counter wrap was found
   by the unit testbench of the queues and is handled there.
+* ``l1_coord`` checks L1 coordination and PME_TO_Ack collection with two
+  downstream ports at the level of messages (power requests and answers,
+  exits, link up and down, TLP arrival, owed credit updates, PME_Turn_Off,
+  PME_TO_Ack and PM_PME). What it found and what it leaves out are in the
+  power management section of the interface specification, and each of its
+  counterexamples is a top-level test (``pm_link_up`` to ``pme_wake``).
 
 Mutants
 -------
@@ -310,8 +316,14 @@ of the design. Each is applied to a copy of the tree and run against the test
 named in its row. A mutant counts as killed only when that test fails by a
 check or the cycle watchdog. A build error or a wall-clock timeout is no kill.
 
-Continuous integration runs the mutants of the units whose own tests pass,
-the source buffer (m06 to m10) and the ordering queues (m11 to m14). All of
-them are killed except m13, which is waived as equivalent with the reason in
-``dv/mutants/waivers.tsv``. The mutants of the other units (m01 to m05 and
-m15 to m30) have not been run.
+Continuous integration runs every row. Each unit's rows name a top-level
+test, or the unit testbench for the source buffer and the ordering queues,
+and where the test first named in a row let the mutant survive, the row
+now names a test that catches it. m13 and m03 survive and are waived as equivalent, with
+their reasons in ``dv/mutants/waivers.tsv``. m15 survives and is proved
+equivalent by ``dv/mutants/proofs/m15``: a SymbiYosys miter of the
+downsizer and its mutated copy, which compares every output the handshakes
+qualify (the transmit fields only while ``out_valid_o`` is high) and passes
+with ``abc pdr``. The script runs such a proof for a row that has one and
+survives its test. Rows whose line the RTL no longer holds have left the
+table and newer draws take their place (m31 to m33).
