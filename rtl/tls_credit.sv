@@ -460,7 +460,7 @@ module tls_credit
       end else if (word_fire) begin
         link_q.src         <= tls_port_t'(PORT);
         link_q.entry       <= tls_entry_t'(tlp_entry);
-        link_q.egress_mask <= tlp_mask;
+        link_q.egress_mask <= turn_off_drop ? '0 : tlp_mask;
         link_q.info        <= tlp_info;
       end
     end

@@ -275,6 +275,8 @@ module tb_tls_credit_bench
   bit first_access;
   tlp_c exp_link;
   tlp_c exp_link_next;
+  tlp_c exp_turn_off;  // dropped PME_Turn_Off, linked with an empty mask and no entry
+  tlp_c exp_turn_off_next;
   tlp_c exp_err;
   tlp_c exp_err_next;
   bit hold_pred;
@@ -342,6 +344,8 @@ module tb_tls_credit_bench
     first_access = 1'b0;
     exp_link = null;
     exp_link_next = null;
+    exp_turn_off = null;
+    exp_turn_off_next = null;
     exp_err = null;
     exp_err_next = null;
     hold_pred = 1'b0;
@@ -722,6 +726,8 @@ module tb_tls_credit_bench
 
     // links and errors due from the last cycle
     exp_link = exp_link_next;
+    exp_turn_off = exp_turn_off_next;
+    exp_turn_off_next = null;
     exp_link_next = null;
     exp_err = exp_err_next;
     exp_err_next = null;
@@ -749,6 +755,11 @@ module tb_tls_credit_bench
           exp_link.rel_left++;
         end
       end
+    end else if (exp_turn_off != null) begin
+      if (!link_valid) fail_now($sformatf("missing link of dropped PME_Turn_Off %0d", exp_turn_off.id));
+      if (link.src != tls_port_t'(PORT)) fail_now("link source");
+      if (link.egress_mask != '0) fail_now("dropped PME_Turn_Off linked with a nonempty mask");
+      if (link.info != exp_turn_off.desc.info) fail_now("link info");
     end else if (link_valid && link.info.marker) begin
       check_marker_link();
     end else if (link_valid) begin
@@ -953,6 +964,9 @@ module tb_tls_credit_bench
         end
         if (t.counted && !t.stored && !t.rx_err) begin
           give_back(t);
+        end
+        if (t.counted && !t.stored && !t.rx_err && !t.fail && t.desc.info.turn_off) begin
+          exp_turn_off_next = t;
         end
         if (t.ovf && !t.rx_err) begin
           exp_err_next = t;
