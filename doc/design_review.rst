@@ -152,3 +152,53 @@ The queue pipeline model (``make model``) shows one race of its own: a link
 into a list whose only entry is popped in the same cycle must load the head
 directly. With that bypass removed the model fails its invariants. The unit
 testbench of the ordering queues requires that race to be reached.
+
+Port reset answers and PME_TO_Ack collection
+--------------------------------------------
+
+Two mechanisms were added after the revised buffer: the UR completions of
+non-posted requests dropped by a port reset, built by relinking the request
+into its own source's completion list with a proxy release, and the
+PME_TO_Ack collection with owes bits, reset markers and stale markers. Both
+were reviewed after their RTL had been written, from the requirements and
+the design notes alone. None of these faults is fixed yet, and no test
+reaches any of them.
+
+==  ==========================================================  ========  ====================================================  ==============
+#   Failing case                                                Severity  Proposed fix                                          Covered by
+==  ==========================================================  ========  ====================================================  ==============
+1   A relinked UR that a draining or aborting source egress     serious   every way a relinked head leaves loads the proxy      none yet
+    pops is released on that egress's port, not the owner's,              register, and the buffer asserts that releases come
+    so the entry leaks and the source port never reopens                  only from egresses in the entry's mask
+    (B0 Secondary Bus Reset with a peer read queued)
+2   A request whose source port reset and came back is          serious   such a request gets no completion: the buffer marks   none yet
+    relinked, and its UR needs a credit the source cannot                 entries older than the port's last reset and the
+    advertise before that entry is freed, so the port                     relink sends them straight to a proxy release
+    deadlocks (or a stale completion reaches the new device)
+3   A second reset of a port while its stale marker is still    serious   owe a new marker when a reset rises while the held    none yet
+    held owes no marker, so the owes bit set by the copy                  marker is stale, and add two resets of one port to
+    between them never clears and no PME_TO_Ack leaves                    the L1 coordination model
+4   A marker owed but not yet linked when a PME_Turn_Off copy   serious   keep the port not live while its marker is owed, or   none yet
+    is linked clears that port's owes bit before its device               decide staleness when the reset rises
+    has seen PME_Turn_Off
+5   A PME_Turn_Off routed to ports that all stop being live     serious   a pending flag set by every PME_Turn_Off link, with   none yet
+    before its link sets no owes bit and is never answered                the PME_TO_Ack requested when it is set and every
+                                                                          owes bit is clear
+6   A PME_Turn_Off with no live port during a collection is     serious   the pending flag of row 5, and the specification      none yet
+    answered at once, ahead of an owing port's PM_PME, and                answers at once only with no collection outstanding
+    the collection then sends a second PME_TO_Ack
+7   Held-entry marks and pending relinks of a port can outlive  serious   keep the egress draining until its relink register,   none yet
+    a short reset, so a new request's first beat is matched               held list and proxy releases are empty
+    to an old held entry
+8   A multi-beat non-posted request cut off after its first     minor     state that such a request gets no completion, or      none yet
+    beat is neither delivered nor answered                                move the held-entry mark to the last word
+9   Noting every in-flight marker as stale at a copy's link     serious   note only the markers of ports whose owes bit the     none yet
+    can leave another port's owes bit set for good                        copy sets
+==  ==========================================================  ========  ====================================================  ==============
+
+The review also found the design notes silent on when a drain ends, on a
+reset condition that ends inside its drain, on a full proxy register, on the
+clock of the relink and proxy registers of a port whose clock is gated, on
+AER logging of requests dropped from a draining queue, on PME_Turn_Off
+dropped for other reasons, and on a PME_TO_Ack request merged into one still
+waiting in the internal source.
