@@ -225,14 +225,15 @@ Figure                                 Target       Measured                    
 =====================================  ===========  ==================================  ==========
 idle ports' clock enables off, one     at least     100% on every idle port (N = 4      clock_gate
 downstream port at half load           95%          and N = 2)
-upstream L1 request after the switch   within 32    worst 23 cycles with ASPM L1 on     up_l1
-goes idle                              cycles       port 0, 32 with L0s and L1
+upstream L1 request after the switch   within 32    worst 24 cycles with ASPM L1 on     up_l1
+goes idle                              cycles       port 0, 31 with L0s and L1
 =====================================  ===========  ==================================  ==========
 
 The busy ports' enables were off for 17.6% (port 1) and 23.5% (port 0) of the
-cycles. With L0s also enabled on port 0 the worst upstream L1 figure sits
-exactly at the target (32 cycles in the default build, 31 with two
-downstream ports), and port 0 entered L0s 41 times in that run.
+cycles. With L0s also enabled on port 0 the worst upstream L1 figure came
+within one cycle of the target (31 cycles in the default build, 28 with two
+downstream ports), and an earlier run of the same test reached 32, so the
+margin is small.
 
 The error and interrupt tests count the messages the root receives, by
 requester ID and code, and compare them with what the register section and
