@@ -16,10 +16,10 @@ the core. Software sees N+1 PCI-to-PCI bridges.
                                |  links, reads, releases
    +------------+      +-------+--------+      +-----------------------+
    | tls_order  |<---->|    tls_xbar    |<---->| tls_msg  completions, |
-   | per egress |      | arbitration,   |      |          messages     |
+   | per egress |      | arbitration,   |      |   messages, MSI       |
    +------------+      | 256-bit xbar,  |      +-----------------------+
                        | output FIFOs   |      | tls_pm   ASPM, resets,|
-                       +-------+--------+      |          clock gates  |
+                       +-------+--------+      |   PME, clock gates    |
                                |               +-----------------------+
         +-------------+--------+-----+-------------+
         | port 1      | port 2       | port 3      | port 4
@@ -32,30 +32,44 @@ the core. Software sees N+1 PCI-to-PCI bridges.
 
 Each item below is exercised by the top-level regression against the
 reference model, or by the unit testbenches of the source buffer and the
-ordering queues.
+ordering queues. Runs that still fail are in the known issues.
 
 * Memory, I/O, configuration, completion and message TLPs forwarded
-  cut-through, with split completions, peer-to-peer traffic, and
-  unroutable requests answered with UR completions.
+  cut-through, with split completions, peer-to-peer traffic, locked reads
+  (MRdLk locks its egress to port 0 until Unlock), and unroutable requests
+  answered with UR completions.
 * Address routing against the memory, 64-bit prefetchable and I/O windows,
-  ID routing against the bus numbers, Type 1 to Type 0 conversion, and the
-  configuration space of every bridge with PM, PCI Express, MSI and AER
-  capabilities and a vendor-specific capability for power policy,
-  arbitration weights, ACS controls and credit status.
+  ID routing against the bus numbers (also while they are rewritten under
+  traffic), Type 1 to Type 0 conversion, and the configuration space of
+  every bridge with PM, PCI Express (with a hot-plug slot on downstream
+  bridges), MSI and AER capabilities and a vendor-specific capability for
+  power policy, arbitration weights, ACS controls and credit status.
 * Header checks with deferred error handling: a TLP that ends with the RX
   error flag is discarded silently and replayed, and a malformed TLP is
   dropped and logged. A TLP that fails after cut-through began leaves
-  poisoned.
+  poisoned at the egresses that started it, unicast or broadcast.
+* AER in every bridge (sticky status, mask, severity, first error pointer,
+  header log), ERR_COR, ERR_NONFATAL and ERR_FATAL under the reporting
+  enables, error messages from below forwarded under Bridge Control SERR#
+  Enable, ACS source validation and peer-to-peer redirects, INTx virtual
+  wires with swizzling, and MSI for a downstream link's Data Link Layer
+  State Changed event.
 * Per-egress ordering queues over the source's header entries, with RO and
   IDO, so posted writes and completions pass a blocked non-posted request.
-* Fixed per-type credits, receiver overflow detection, and partner credit
-  tracking with infinite credits.
+* Fixed per-type credits that cover a 1 us credit round trip for posted
+  writes and for completions of 128 bytes or more (112 header and 1024 data
+  credits each upstream, 56 and 512 downstream), backed by payload memory in
+  64-byte chunks sized for the worst mix the credits allow. Receiver
+  overflow detection and partner credit tracking with infinite credits.
 * Per-port ASPM with L0s and L1 entry timers and hysteresis, coordinated
-  upstream L1, wake on traffic, and per-port datapath clock gates.
+  upstream L1, wake on traffic, PME_Turn_Off broadcast with one PME_TO_Ack
+  after every owing port has answered or been reset, PM_PME forwarding,
+  D3hot with L1 entry, and per-port datapath clock gates.
 * Resets: power-on, upstream link down and hot reset, and downstream link
   down and Secondary Bus Reset as port resets, each tested under traffic
-  with an access right after it (Secondary Bus Reset with the known issue
-  below).
+  with an access right after it. Non-posted requests queued for a resetting
+  port get UR completions, and a reset marker applies the port's INTx
+  release and PME_TO_Ack in order behind its earlier posted writes.
 * Builds with 2, 4 and 8 downstream ports and Max_Payload_Size of 128, 256
   and 512 bytes.
 
@@ -65,23 +79,38 @@ ordering queues.
 | --- | --- | --- | --- |
 | uncontended cut-through latency, first beat in to first beat out | at most 16 cycles | 11 to 12 cycles, both directions | `make test` (latency) |
 | max-payload posted writes from port 0 over four downstream ports | at least 95% of offered beats | 100% (3591 of 3591 beats) | `make test` (throughput) |
-| upstream L1 requested after the switch goes idle | within 32 cycles | 19 cycles worst | `make test` (power) |
-| idle ports' clock enables off with one port at half load | at least 95% of cycles | not measured | none |
+| idle ports' clock enables off, one downstream port at half load | at least 95% of cycles | 100% on every idle port (N = 4 and N = 2) | `make test` (clock_gate) |
+| upstream L1 requested after the switch goes idle | within 32 cycles | worst 24 cycles with ASPM L1 on port 0, 31 with L0s and L1 | `make test` (up_l1) |
+| posted writes alone or completions alone, 128 bytes to MPS, with credit updates delayed 1 us | at least 95% of offered beats | 97.8% to 100% into port 0 and port 1, MPS 128, 256 and 512 | `make test` (credit_rtt) |
+| max-payload posted writes from every downstream port to port 0 at link rate | at least 95% of port 0's link rate | 98% (N = 4), 97% (N = 2) | `make test` (upstream_rate) |
+
+Synthesis of the default build for ASAP7 at 533 MHz (`make synth`, before
+placement, ideal clocks), run on this RTL before its last two small changes
+(the link of a dropped PME_Turn_Off in the source buffer and the staging of
+generated messages):
+
+| Figure | Value |
+| --- | --- |
+| cells | 601,489 |
+| macros | 106 (22 fakeram7_256x256, 84 fakeregfile_128x64) |
+| worst setup slack, slow corner | +88.1 ps (an input path, port 4 `link_state` to the egress arbiter) |
+| worst setup slack from a register, slow corner | +164.1 ps |
+| worst hold slack, fast corner | -1.4 ps (flop outputs straight into macro write data, before hold repair) |
 
 ## Repository
 
 | Path | Contents |
 | --- | --- |
-| `rtl/` | the RTL, listed in `rtl/tls.f`; `rtl/lib/` holds the RAM, register-file, FIFO, clock-gate and reset-synchronizer wrappers |
-| `dv/tb/` | module-based testbench: root, DLL and LTSSM, and endpoint BFMs, reference model, checkers |
-| `dv/unit/` | unit testbenches of the ordering queues and the source buffer |
+| `rtl/` | the RTL, listed in `rtl/tls.f`; `rtl/lib/` holds the RAM, register-file, FIFO, clock-gate and reset-synchronizer wrappers, and `rtl/lib/asap7/` the simulation models of the PDK macros they map to |
+| `dv/tb/` | module-based testbench: root, DLL and LTSSM, and endpoint BFMs, reference model, checkers, tests |
+| `dv/unit/` | unit testbenches of the ordering queues, the source buffer and the RAM wrappers |
 | `dv/cocotb/` | cocotb test with cocotbext-pcie's root complex and endpoints |
 | `dv/tests/cases/` | regression list and known failures |
 | `dv/mutants/` | the mutant table, deliberate one-line test bugs, and its waivers |
-| `model/` | Murphi models of the ordering rules and the queue pipeline |
+| `model/` | Murphi models of the ordering rules, the queue pipeline and L1 coordination |
 | `doc/` | interface specification with registers, microarchitecture, verification, design review |
 | `sw/tls_regs.h` | register header for software |
-| `syn/` | elaboration checks |
+| `syn/` | elaboration checks, synthesis config, constraints and timing script |
 
 ## Running
 
@@ -90,37 +119,74 @@ make lint elab test mutants
 ```
 
 This is the command continuous integration runs (`.ci/run`, which first
-installs cocotb and cocotbext-pcie with pip). `make lint` runs Verilator
-`-Wall` and slang on all five builds, `make elab` reads the design with
-Yosys and fails on latches, loops, undriven or multiply driven nets, `make
-test` runs the unit testbenches, the top-level regression and the cocotb
-test, and `make mutants` runs the mutants of the units whose own tests pass.
-`make model` runs the Murphi models with rumur (`apt-get install rumur`),
-outside continuous integration.
+installs cocotb and cocotbext-pcie with pip and ccache with apt). `make
+lint` runs Verilator `-Wall` and slang on all five builds, `make elab`
+reads the design with Yosys and fails on latches, loops, undriven or
+multiply driven nets, `make test` runs the unit testbenches, the top-level
+regression and the cocotb test, and `make mutants` runs every unit's
+mutants, each against the test named in its row. Outside continuous
+integration, `make model` runs the Murphi models with rumur (`apt-get
+install rumur`) and `make synth` synthesizes and times the default build
+with OpenROAD-flow-scripts (`FLOW_HOME`).
 
 ## Known issues
 
-* Fixed per-type credits cover about half of a 1 us credit round trip (448
-  P data credits, 7 KB, upstream and 192, 3 KB, downstream), so a single
-  type reaches about half of line rate at that round trip. Credit loans were
-  removed because credits lent to an idle type cannot be taken back.
-* Every TLP longer than one word takes a whole Max_Payload_Size slot, so
-  128-byte TLPs use half of the payload memory.
-* Non-posted requests queued for a downstream port when it resets are
-  released without the UR completion the specification requires. The three
-  `reset_sbr` runs fail for this reason and are listed in
-  `dv/tests/cases/known_failures.list`.
-* PME_Turn_Off with no live downstream port is never acknowledged, and the
-  PME_TO_Ack collection cannot see which ports owe an acknowledgement.
-* Reset markers are not built, so a reset port's INTx wires are not released
-  and its owed PME_TO_Ack is not counted in order.
-* The clock-enable target (95% off on idle ports) has no test yet.
-* No synthesis or timing run exists yet (`make synth`, `make pnr`), and no
-  SymbiYosys proofs or coverage measurement. The Murphi models cover the
-  ordering rules and the queue pipeline, not L1 coordination.
-* `tls_cfg_bridge.sv` holds a little over 600 lines of logic in one module.
-* Continuous integration took 14 minutes on an 8-core machine, over its
-  ten-minute aim. Most of it builds the testbench for the five builds.
-* Only the mutants of the ordering queues and the source buffer run; those of
-  the other units wait for unit tests of their own. Mutant m13 survives and
-  is waived as equivalent (reason in `dv/mutants/waivers.tsv`).
+* Three `rx_err` runs fail: an egress can start a TLP up to about ten
+  cycles after the TLP's last beat was taken with the RX error flag, and
+  ends it poisoned. The testbench allows one cycle, and the specification
+  gives no bound on how late an egress may still start a failed TLP.
+* The two `intx_burst` runs are listed as failing: an INTx change already
+  taken for sending was not cancelled by later changes of the same wire.
+  The generated-message stage was changed since, and the runs were not
+  repeated before this list was written.
+* A generated message already waiting in the output register leaves before
+  a higher-priority request that arrives while it waits, so the priority
+  order of generated messages holds only among messages not yet staged.
+  The testbench treats that order as free and does not check it.
+* Discarded copies (RX error flag) waiting behind a blocked queue head hold
+  spare header entries and chunks. After four, receive stalls at the next
+  first beat, which can hold that port's posted traffic behind a blocked
+  non-posted request. Unlinking an unstarted failed TLP from the queues is
+  not built.
+* 112 completion header credits cover a 1 us round trip only for
+  completions of 128 bytes or more. Completions of 64 bytes reach about 61%
+  of line rate at that round trip.
+* The chunk tables are held in flops (about 28 kbit in the default build,
+  55 kbit at MPS 512 and 46 kbit with eight downstream ports).
+* An aborted TLP at the head of a queue waits for partner credits and for
+  L0 before it is dropped.
+* No test checks that a downstream port leaving L1, or traffic entering
+  one, wakes port 0 within a bound, or the exit bound for an owed credit
+  update. Receiver overflow is never provoked, because the link BFM never
+  sends beyond the switch's credits.
+* The specification leaves open whether a switch-built completion may leave
+  an egress locked by MRdLk, and whether a request cut off in transmission
+  by a port reset gets a UR completion. The testbench accepts either.
+* With L0s and L1 enabled on port 0, the worst upstream L1 request came 31
+  cycles after idle in the latest regression and 32 in an earlier run, so
+  the 32-cycle target is met with no margin.
+* `make pnr`, the gate-level run from unknown values and hold repair are
+  not done. Before placement the worst paths start at the link status
+  inputs (`link_state`, `link_up`) and run through the egress hold into
+  the arbiter grant, with 88 ps of margin that placement may use up.
+* A review of the port reset answers and the PME_TO_Ack collection, made
+  after their RTL was written, found eight serious faults and one minor
+  one with two resets of one port, overlapping PME_Turn_Off rounds, a
+  source port that resets while its request waits elsewhere, and a draining
+  source egress. None is fixed yet and no test reaches them. The cases are
+  in the design review document.
+* No SymbiYosys proofs of the ordering queue, the credit counters or L1
+  coordination and no coverage measurement exist yet.
+* `make model` failed in its one run this round, because `order_msg` ran
+  past its five-minute limit on a heavily loaded machine. `l1_coord` alone
+  finished in 156 s with no error. It was not repeated on an idle machine.
+  The L1 model leaves out L0s, the entry timers, cycle timing, Secondary
+  Bus Reset, hot reset and D3hot.
+* Mutants m13 and m03 survive and are waived as equivalent, and m15 survives
+  and is proved equivalent at the ports its handshakes qualify (reasons
+  and proof in `dv/mutants`).
+* Continuous integration takes well over its ten-minute aim. On an 8-core
+  machine that other work shared, lint, elaboration, the unit testbenches
+  and the regression took 12 minutes and the cocotb test about 3 more, and
+  the 30 mutants, each a testbench build of its own with a warm compiler
+  cache, 13 more, about 29 minutes in all.
