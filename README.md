@@ -135,10 +135,10 @@ with OpenROAD-flow-scripts (`FLOW_HOME`).
   cycles after the TLP's last beat was taken with the RX error flag, and
   ends it poisoned. The testbench allows one cycle, and the specification
   gives no bound on how late an egress may still start a failed TLP.
-* The two `intx_burst` runs are listed as failing: an INTx change already
-  taken for sending was not cancelled by later changes of the same wire.
-  The generated-message stage was changed since, and the runs were not
-  repeated before this list was written.
+* Two `intx_burst` runs fail: with port 0 out of posted credits, several
+  changes of one INTx wire leave as messages that do not follow the wire
+  (two Assert_INTx and two Deassert_INTx for a wire that went from 0 back
+  to 0).
 * A generated message already waiting in the output register leaves before
   a higher-priority request that arrives while it waits, so the priority
   order of generated messages holds only among messages not yet staged.
