@@ -297,9 +297,11 @@ gather to root (101)            PME_TO_Ack from a downstream port is
 Ports that are down or in reset
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A TLP routed to a downstream port whose link is down or which is in reset is
-ended at ingress. A non-posted request gets a UR completion, a posted request
-is dropped and logged as UR, and a completion is dropped silently.
+A TLP routed to a downstream port that is not live is ended at ingress. A
+non-posted request gets a UR completion, a posted request is dropped and
+logged as UR, and a completion is dropped silently. A downstream port is live
+while its link is up, it is not in reset and the effects of its last reset
+(see Resets) have been queued behind its earlier posted requests to port 0.
 
 Power state D3hot
 ~~~~~~~~~~~~~~~~~
@@ -390,7 +392,9 @@ A TLP whose received length differs from its header, or that ends with
 ``rx_err``, may already be in transmission at one or more egresses. Each such
 egress ends it with ``tx_poison`` on its last beat, and its data is
 meaningless. A TLP ended with ``tx_poison`` does not consume the partner's
-credits. An egress that had not started it sends nothing.
+credits. An egress that has not offered the TLP's first beat by the third
+cycle after the failing last beat was taken at ingress sends nothing of it,
+and an egress that offered it later than that is in error.
 
 Completions built by the switch
 -------------------------------
@@ -576,8 +580,10 @@ cycle its copy is queued. A port answers in one of two ways:
 
 When every port that owes has answered, the switch sends one PME_TO_Ack from
 port 0. Every PM_PME a port sent before its answer therefore reaches port 0
-before that PME_TO_Ack. With no live downstream port the switch sends the
-PME_TO_Ack at once.
+before that PME_TO_Ack. When no port owes one, because no downstream port
+was live or every port that would have owed had begun a reset before its copy
+was queued, the switch sends the PME_TO_Ack at once, unless an earlier
+collection is still outstanding, which then answers both.
 
 * A PME_TO_Ack from a port that owes none, and a reset of a port while no
   PME_Turn_Off is outstanding, are dropped without effect.
@@ -587,7 +593,10 @@ PME_TO_Ack at once.
 * A PME_Turn_Off that arrives while an earlier one is still being collected
   adds its ports to the same collection, so one PME_TO_Ack answers both.
 * A PME_Turn_Off discarded with ``rx_err`` may already have been queued. Its
-  replay is queued again, and the ports owe one answer.
+  replay is queued again, and the ports owe one answer. A malformed
+  PME_Turn_Off is logged and answered by nothing.
+* Two collections that complete before the PME_TO_Ack of the first has been
+  sent are answered by that one PME_TO_Ack.
 
 PM_PME and D3hot
 ~~~~~~~~~~~~~~~~
@@ -674,17 +683,29 @@ A port reset has these effects:
   are still forwarded.
 * A TLP the port was transmitting is abandoned, and the DLL discards it.
 * TLPs queued for the port are dropped. A non-posted request among them gets
-  a UR completion from the switch. A TLP counts as queued until the DLL has
-  taken its first beat.
+  a UR completion from the switch, sent on the port it came from, unless that
+  port has itself been reset since the switch received the request. Such a
+  request gets nothing, so no completion reaches the device that came up
+  after that reset. A TLP counts as queued until the DLL has taken its first
+  beat. A non-posted request whose first beat was taken before the reset is
+  abandoned with no completion, and its requester's completion timeout ends
+  it. TLPs dropped from the queue are not logged.
 * The partner's credits are forgotten, and the port waits for new InitFC
   values.
 * The port's INTx wires are released, and a PME_TO_Ack it owes counts as
   returned, both in order behind its earlier posted requests to port 0. A
   reset that begins before these effects of the previous reset of the same
-  port have been applied adds none of its own.
+  port have been applied adds none of its own, unless the port began to owe
+  a PME_TO_Ack after the previous reset began.
 * ``fc_init_ready`` stays low until the reset has ended, every TLP the port
-  received before it has left the switch, and the effects above have been
-  applied. The port's credits then start from their advertised values.
+  received before it has left the switch, every non-posted request dropped
+  from its queue has been answered or discarded, and the effects above have
+  been applied. The port's credits then start from their advertised values.
+
+A port reset starts with a drain of 8 cycles from the appearance of its
+condition. A condition that goes away during the drain still resets the port
+for at least one cycle. Every rule here that speaks of a reset beginning
+means the appearance of its condition.
 
 The first beat a port takes after any reset is the first one offered while
 ``rx_ready`` is high. The DLL may hold a beat on ``rx_valid`` across the end
