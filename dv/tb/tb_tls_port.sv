@@ -202,7 +202,8 @@ module tb_tls_port
         if (rx_eop) begin
           if (rx_err) begin
             automatic int unsigned c = rx_tlp.cls();
-            if (rx_tlp.bad_dw.size() == rx_tlp.dw.size()) env.model.note_failed(rx_tlp, rx_tlp.bad_dw, cycle);
+            if (rx_tlp.bad_dw.size() == rx_tlp.dw.size())
+              env.model.note_failed(rx_tlp, rx_tlp.bad_dw, cycle);
             else env.model.note_failed(rx_tlp, rx_tlp.dw, cycle);
             ctl.sw_cons_hdr[c]  = (ctl.sw_cons_hdr[c] - 1) & 8'hff;
             ctl.sw_cons_data[c] = (ctl.sw_cons_data[c] - rx_need_data) & 12'hfff;

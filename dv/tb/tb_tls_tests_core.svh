@@ -61,7 +61,10 @@
 
     function int unsigned queued_np(int unsigned p);
       int unsigned n = 0;
-      foreach (model.pend[p][i]) if (model.pend[p][i].cls == TB_NP && !model.pend[p][i].optional) n++;
+      foreach (model.pend[p][i]) begin
+        tb_expect e = model.pend[p][i];
+        if (e.cls == TB_NP && !e.optional) n++;
+      end
       return n;
     endfunction
 
@@ -665,8 +668,8 @@
       if (taken[1] * 100 < 95 * slots[1])
         $fatal(1, "upstream_rate: port 1 alone took less than 95%% of its offered beats");
       if (model.lat_count != 0)
-        $display("upstream_rate: first beat out %0d to %0d cycles after the first beat in, %0d beats in",
-                 model.lat_min, model.lat_max, beats_of(3 + MPS_BYTES / 4, 1));
+        $display("upstream_rate: first beat out %0d to %0d cycles after the first beat in, %0d %s",
+                 model.lat_min, model.lat_max, beats_of(3 + MPS_BYTES / 4, 1), "beats in");
     endtask
 
     // CREDIT ROUND TRIP
