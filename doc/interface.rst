@@ -595,8 +595,9 @@ collection is still outstanding, which then answers both.
 * A PME_Turn_Off discarded with ``rx_err`` may already have been queued. Its
   replay is queued again, and the ports owe one answer. A malformed
   PME_Turn_Off is logged and answered by nothing.
-* Two collections that complete before the PME_TO_Ack of the first has been
-  sent are answered by that one PME_TO_Ack.
+* A collection that completes before the PME_TO_Ack of an earlier one has
+  been sent may share that PME_TO_Ack. It always does while port 0 lacks the
+  posted credits to send it.
 
 PM_PME and D3hot
 ~~~~~~~~~~~~~~~~
