@@ -160,7 +160,8 @@ include one that only its reset uses.
 
 A TLP that needs more credits than the switch has allocated minus those it
 has received is a receiver overflow. It is dropped and logged as a fatal error
-at that port. A TLP that ends with ``rx_err`` is discarded silently and does
+at that port, and it has no other effect (a PME_Turn_Off dropped so is
+answered by nothing). A TLP that ends with ``rx_err`` is discarded silently and does
 not count against the credits, because the DLL replays it.
 
 The DLL delivers the partner's InitFC values with ``fc_in_init`` set, one per
@@ -696,8 +697,9 @@ A port reset has these effects:
 * The port's INTx wires are released, and a PME_TO_Ack it owes counts as
   returned, both in order behind its earlier posted requests to port 0. A
   reset that begins before these effects of the previous reset of the same
-  port have been applied adds none of its own, unless the port began to owe
-  a PME_TO_Ack after the previous reset began.
+  port have been queued adds none of its own. Every later reset adds its own,
+  even while the earlier effects still wait at port 0, because the port may
+  have set wires or begun to owe since.
 * ``fc_init_ready`` stays low until the reset has ended, every TLP the port
   received before it has left the switch, every non-posted request dropped
   from its queue has been answered or discarded, and the effects above have
