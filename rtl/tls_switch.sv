@@ -39,6 +39,20 @@ module tls_switch
       .rst_no(core_rst_n)
   );
 
+  // The clock gates take the core reset from a synchronizer of their own, because core_rst_n
+  // fans out to every register and has no buffer tree as a data net before placement. The
+  // third stage keeps synthesis from merging it into u_core_sync, and holds the gates open one
+  // cycle past the reset.
+  logic gate_rst_n;
+
+  tls_reset_sync #(
+      .STAGES(3)
+  ) u_gate_sync (
+      .clk_i (clk_i),
+      .rst_ni(core_rst_req_n),
+      .rst_no(gate_rst_n)
+  );
+
   // A port shows no handshake while any of its resets is in force, including the cycles the
   // reset synchronizer needs to follow the link.
   logic up_open;
@@ -218,7 +232,7 @@ module tls_switch
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_clock_gate
     tls_clock_gate u_gate (
         .clk_i    (clk_i),
-        .en_i     (dp_clk_en[p] || !core_rst_n),
+        .en_i     (dp_clk_en[p] || !gate_rst_n),
         .test_en_i(test_en_i),
         .gclk_o   (dp_clk[p])
     );
