@@ -773,7 +773,7 @@ idle ports' clock enables off, one downstream port at half  95% of
 load, after their entry timers expire                       cycles
 upstream L1 requested after the switch goes idle            32 cycles
 posted max-payload writes from every downstream port to     95% of its
-port 0 at their link rate, credits available               link rate
+port 0 at their link rate, credits available                link rate
 ==========================================================  ==========
 
 Port 0's link rate is a 256-bit beat in 63 of 68 cycles and a downstream
