@@ -19,33 +19,33 @@ Original plan
 ==  ==========================================================  ========  ================================================  =========================
 #   Failing case                                                Severity  Fix                                               Covered by
 ==  ==========================================================  ========  ================================================  =========================
-1   TLPs to an empty bay queue at a down port forever and use    serious   TLPs for a down or resetting port end at         reset_link_down, ur
+1   TLPs to an empty bay queue at a down port forever and use   serious   TLPs for a down or resetting port end at          reset_link_down, ur
     up the upstream credits                                               ingress, and a down port's egress keeps draining
-2   PME_Turn_Off overtakes a posted write queued for the same    serious   PME_Turn_Off travels through port 0's posted     power (PME_Turn_Off after
+2   PME_Turn_Off overtakes a posted write queued for the same   serious   PME_Turn_Off travels through port 0's posted      power (PME_Turn_Off after
     port, so the gathered PME_TO_Ack can precede the write                lists like any broadcast                          writes), no ordering check
                                                                                                                             of the acknowledgement yet
-3   A cut-through TLP that fails on its last beat consumes       serious   a poisoned end refunds the egress credits, and   rx_err
+3   A cut-through TLP that fails on its last beat consumes      serious   a poisoned end refunds the egress credits, and    rx_err
     partner credits for good and is counted twice at ingress              a discarded copy leaves the received count
-4   A discarded write waiting at a blocked egress holds its      serious   linked-list queues over header entries with      rx_err, tb_tls_credit
+4   A discarded write waiting at a blocked egress holds its     serious   linked-list queues over header entries with       rx_err, tb_tls_credit
     queue slot, so its replay overflows the queue                         spare entries, aborted heads dropped at once
-5   Credits re-advertised after a port reset while old           serious   no InitFC-ready and no receive until every old   reset_link_down,
+5   Credits re-advertised after a port reset while old          serious   no InitFC-ready and no receive until every old    reset_link_down,
     entries are still buffered overflow the buffer                        entry is released                                 reset_sbr, tb_tls_credit
-6   Writes left in a sleeping port's buffer leave a credit       serious   L1 needs an empty ingress buffer, and an owed    power
+6   Writes left in a sleeping port's buffer leave a credit      serious   L1 needs an empty ingress buffer, and an owed     power
     update pending that nothing wakes                                     credit update wakes the port
-7   A read behind a stream of writes starves                     serious   class rotation over P, Cpl and NP                order_np
-8   Static credits cover about half of a 1 us round trip         serious   see the third review, row 12: loans were         none yet (known issue)
+7   A read behind a stream of writes starves                    serious   class rotation over P, Cpl and NP                 order_np
+8   Static credits cover about half of a 1 us round trip        serious   see the third review, row 12: loans were          none yet (known issue)
                                                                           dropped and the miss is listed
-9   A port reset acts on INTx and PME_TO_Ack at once and lets    serious   a reset marker in the port's posted list         none yet (reset marker
+9   A port reset acts on INTx and PME_TO_Ack at once and lets   serious   a reset marker in the port's posted list          none yet (reset marker
     them pass the port's queued writes                                    applies them in order                             not built)
-10  The downstream writer starves readers of its own buffer      serious   readers have priority at downstream ports,       throughput (upstream
+10  The downstream writer starves readers of its own buffer     serious   readers have priority at downstream ports,        throughput (upstream
                                                                           with a holding register for the writer            egress), tb_tls_credit
-11  The last active port's L1 entry leaves too little of the     serious   the upstream timer runs from switch idle in      power (worst 19 cycles)
+11  The last active port's L1 entry leaves too little of the    serious   the upstream timer runs from switch idle in       power (worst 19 cycles)
     32-cycle budget                                                       parallel with the downstream timers
-12  Latency budget missed two stages                             minor     recounted at 12 and 14 cycles                    latency
-13  Queues sized to credits need 31k to 107k flops               minor     linked lists over header entries                 tb_tls_order
-14  The 128-byte build needs more header entries than fixed      minor     header stores sized from the configuration       smoke, enum and random
+12  Latency budget missed two stages                            minor     recounted at 12 and 14 cycles                     latency
+13  Queues sized to credits need 31k to 107k flops              minor     linked lists over header entries                  tb_tls_order
+14  The 128-byte build needs more header entries than fixed     minor     header stores sized from the configuration        smoke, enum and random
     stores hold                                                           struct                                            at n4_mps128
-15  A one-word TLP from one queue needs three cycles             minor     next head prefetched                             tb_tls_order (one pop
+15  A one-word TLP from one queue needs three cycles            minor     next head prefetched                              tb_tls_order (one pop
                                                                                                                             every cycle per list)
 ==  ==========================================================  ========  ================================================  =========================
 
@@ -55,18 +55,18 @@ Second reading
 ==  ==========================================================  ========  ================================================  =========================
 #   Failing case                                                Severity  Fix                                               Covered by
 ==  ==========================================================  ========  ================================================  =========================
-1   An IDO completion waits only for writes of the host's ID     serious   a completion's IDO key is its completer ID,      order_msg model,
+1   An IDO completion waits only for writes of the host's ID    serious   a completion's IDO key is its completer ID,       order_msg model,
     and passes its own device's earlier write                             looked up among the requester IDs of earlier P    tb_tls_order
-2   Three egresses reading one downstream buffer keep a bank     serious   a word that waited one cycle is written with     tb_tls_credit
+2   Three egresses reading one downstream buffer keep a bank    serious   a word that waited one cycle is written with      tb_tls_credit
     busy, and the holding register is overrun                             priority and the read retries
-3   A bit error in a header is logged as malformed, and the      serious   logging, answers and credit return of a dropped  rx_err
+3   A bit error in a header is logged as malformed, and the     serious   logging, answers and credit return of a dropped   rx_err
     replay rule conflicts with the credit return                          TLP wait for its last beat, and a TLP with the
                                                                           RX error flag is discarded silently
-4   Loans stay with an idle type and starve the active one,      serious   loans removed, fixed credits per type            tb_tls_credit (credits
+4   Loans stay with an idle type and starve the active one,     serious   loans removed, fixed credits per type             tb_tls_credit (credits
     and credits never return to their advertised values                                                                     back at idle)
-5   Slots of Max_Payload_Size leave half the buffer unused for   serious   not built: payload is still one slot per TLP     none yet (known issue)
+5   Slots of Max_Payload_Size leave half the buffer unused for  serious   not built: payload is still one slot per TLP      none yet (known issue)
     128-byte TLPs
-6   PME_Turn_Off with no live downstream port is never           serious   not built: the rule is in the specification      none yet (known issue)
+6   PME_Turn_Off with no live downstream port is never          serious   not built: the rule is in the specification       none yet (known issue)
     acknowledged
 ==  ==========================================================  ========  ================================================  =========================
 
@@ -76,33 +76,33 @@ Revised plan
 ==  ==========================================================  ========  ================================================  =========================
 #   Failing case                                                Severity  Fix                                               Covered by
 ==  ==========================================================  ========  ================================================  =========================
-1   A TLP that arrives longer than its header says leaves        serious   the last word of an entry is read only after     tb_tls_credit (long
+1   A TLP that arrives longer than its header says leaves       serious   the last word of an entry is read only after      tb_tls_credit (long
     clean and is released before its last beat                            the ingress finished it, and words past the       TLPs)
                                                                           length are not written
-2   Failed copies and digest-carrying atomics take more slots    serious   spare slots, NP data credits equal to NP slots,  tb_tls_credit (out of
+2   Failed copies and digest-carrying atomics take more slots   serious   spare slots, NP data credits equal to NP slots,   tb_tls_credit (out of
     than header credits bound                                             receive stalls when no entry or slot is free      slots and entries)
-3   A port reset during reception leaves an egress waiting for   serious   the buffer ends the open entry as failed, and    reset_link_down
+3   A port reset during reception leaves an egress waiting for  serious   the buffer ends the open entry as failed, and     reset_link_down
     the rest of a cut-through TLP                                         complete TLPs drain before the clear
-4   NP requests queued for a port that resets get no             serious   not built: they are released without a           none yet (known issue)
+4   NP requests queued for a port that resets get no            serious   not built: they are released without a            none yet (known issue)
     completion                                                            completion
-5   A TLP starts while an L1 request is outstanding and sits     serious   the egress is held from the request until the    power, power_refuse
+5   A TLP starts while an L1 request is outstanding and sits    serious   the egress is held from the request until the     power, power_refuse
     half sent in L1                                                       answer, and work arriving meanwhile is held
-6   An egress lock survives a port reset                         serious   a port reset clears the lock                     none yet
-7   A TLP behind a configuration write is routed with the old    serious   words behind a configuration request wait ahead  cfg
+6   An egress lock survives a port reset                        serious   a port reset clears the lock                      none yet
+7   A TLP behind a configuration write is routed with the old   serious   words behind a configuration request wait ahead   cfg
     registers                                                             of the routing stage until the answer
-8   A configuration write that ends with the RX error flag is    serious   configuration requests are issued only for       none yet
+8   A configuration write that ends with the RX error flag is   serious   configuration requests are issued only for        none yet
     applied                                                               requests without the flag
-9   Six-bit received data credits lose the credits of long       serious   received credits counted in 9 bits               tb_tls_credit
+9   Six-bit received data credits lose the credits of long      serious   received credits counted in 9 bits                tb_tls_credit
     malformed TLPs
-10  The arbiter picks a source before checking credits, so a     serious   only sources with an eligible head that passes   order_np
+10  The arbiter picks a source before checking credits, so a    serious   only sources with an eligible head that passes    order_np
     blocked request of one source holds another's writes                  the credit check compete
-11  Cut-through from a slower port cannot keep the transmit      serious   the transmit stream may have idle cycles inside  latency, mem_up
+11  Cut-through from a slower port cannot keep the transmit     serious   the transmit stream may have idle cycles inside   latency, mem_up
     stream unbroken inside a TLP                                          a TLP, as the receive stream may
-12  Fixed per-type credits cover about half of a 1 us round      serious   not fixed: sharing the buffer again needs a      none (known issue)
+12  Fixed per-type credits cover about half of a 1 us round     serious   not fixed: sharing the buffer again needs a       none (known issue)
     trip                                                                  scheme that cannot strand credits
-13  The configuration-write timing rule fails for a downstream   minor     the rule counts from the cycle a TLP's first     none yet
+13  The configuration-write timing rule fails for a downstream  minor     the rule counts from the cycle a TLP's first      none yet
     TLP whose second beat comes late                                      256 bits are complete
-14  The upstream bridge ID is defined two ways                   minor     one definition, the captured bus and device      enum, cfg
+14  The upstream bridge ID is defined two ways                  minor     one definition, the captured bus and device       enum, cfg
 ==  ==========================================================  ========  ================================================  =========================
 
 Revised buffer
@@ -115,36 +115,36 @@ again before its RTL was written.
 ==  ==========================================================  ========  ===============================================  =========================
 #   Failing case                                                Severity  Fix                                              Covered by
 ==  ==========================================================  ========  ===============================================  =========================
-1   Four-dword-header writes with a digest (144 and 208 bytes)   serious   bound per class: posted min((D+3H)/4, H x C),   tb_tls_credit (worst,
+1   Four-dword-header writes with a digest (144 and 208 bytes)  serious   bound per class: posted min((D+3H)/4, H x C),    tb_tls_credit (worst,
     take 340 chunks of posted credits against a bound of 312              completion min((D+2H)/4, H x C), non-posted its  rounding and digest
                                                                           data credits, C = MPS/64                         fills)
-2   The plan's RAM table holds half of the stated payload        serious   banks sized from the bound of each build, one   tb_tls_credit (fills to
+2   The plan's RAM table holds half of the stated payload       serious   banks sized from the bound of each build, one    tb_tls_credit (fills to
     memory, and the 128-byte build twice what it needs                    word per chunk in each bank                      every credit, leak check)
-3   A reader that learns a TLP's row with its header read        serious   the chunk table is in flops and is read on      tb_tls_credit (reads one
+3   A reader that learns a TLP's row with its header read       serious   the chunk table is in flops and is read on       tb_tls_credit (reads one
     misses chunks allocated later and reads stale indices                 every payload read, after the word is written    word behind the writer)
-4   Discarded copies wait in their queues until they reach the   serious   partly: a one-word TLP with the RX error flag   tb_tls_credit (spare
+4   Discarded copies wait in their queues until they reach the  serious   partly: a one-word TLP with the RX error flag    tb_tls_credit (spare
     head, so repeated errors behind a blocked non-posted head             is never linked, and receive stalls safely at    entries and chunks run
     use up the spares and stall posted traffic to other ports             a first word when spares run out. Unlinking an   out); the stall itself
                                                                           unstarted failed tail from its queues is not     is a known issue
                                                                           built
-5   A garbled header that later carries the RX error flag is     serious   none needed: a TLP ending with the flag is      tb_tls_credit (random
+5   A garbled header that later carries the RX error flag is    serious   none needed: a TLP ending with the flag is       tb_tls_credit (random
     logged and returns its credits                                        taken back out of the received count and is      errors on dropped
                                                                           never logged, answered or credited               TLPs), rx_err
-6   A port reset in mid-stream leaves the egress's current TLP   serious   none needed: a port reset clears the egress     reset_link_down (not
+6   A port reset in mid-stream leaves the egress's current TLP  serious   none needed: a port reset clears the egress      reset_link_down (not
     and its queue held for good                                           FIFO, so the stream ends and releases its        aimed at a TLP in
                                                                           entry, and the queues drain                      mid-stream)
-7   The last word leaves before its abort is seen, and a TLP     minor     none needed: the last word is read only after   tb_tls_credit (long and
+7   The last word leaves before its abort is seen, and a TLP    minor     none needed: the last word is read only after    tb_tls_credit (long and
     longer than its Length overruns the chunk row                         the entry is finished, and words past the        short TLPs)
                                                                           Length or the row are not written
-8   Chunks freed after the credits return let a fast partner     minor     credits return one cycle after the chunks, and  tb_tls_credit (fills
+8   Chunks freed after the credits return let a fast partner    minor     credits return one cycle after the chunks, and   tb_tls_credit (fills
     send into an empty free list, and bursts of frees overrun             the free list is a bitmap that takes any number  within credits never
     a one-push free list                                                  of chunks per cycle                              stall)
-9   Entry and chunk index widths are not derived from the        minor     widths from the configuration struct, with an   lint of all five builds,
+9   Entry and chunk index widths are not derived from the       minor     widths from the configuration struct, with an    lint of all five builds,
     sizes                                                                 assertion that they fit the package limits       the assertion in every
                                                                                                                            simulation
-10  112 completion header credits cover only 61% of 1 us of      minor     not changed: the specification states the       none
+10  112 completion header credits cover only 61% of 1 us of     minor     not changed: the specification states the        none
     64-byte completions                                                   limit
-11  A port reset with every header entry in use has no entry     minor     one header entry per downstream port kept for   tb_tls_credit (port
+11  A port reset with every header entry in use has no entry    minor     one header entry per downstream port kept for    tb_tls_credit (port
     for its marker                                                        the marker                                       resets with full buffers)
 ==  ==========================================================  ========  ===============================================  =========================
 
