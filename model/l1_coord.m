@@ -5,7 +5,8 @@
 -- between clocks, so every order of their events within a cycle is explored.
 -- A message that its receiver does not expect in its state is an error. A
 -- run ends when the budgets below are spent, so deadlock detection is off and
--- progress is checked by the liveness properties at the end.
+-- progress is checked by the liveness properties at the end. The downstream
+-- ports are a scalarset, so a state is explored once up to their exchange.
 
 const
   NDSP: 2;           -- downstream ports
@@ -17,8 +18,7 @@ const
   LINK_DOWNS: 1;     -- downstream link failures
 
 type
-  port_t: 0..NDSP;
-  dsp_t: 1..NDSP;
+  dsp_t: scalarset(NDSP);
   qidx_t: 0..QDEPTH-1;
   qlen_t: 0..QDEPTH;
   mark_t: 0..LINK_DOWNS;
@@ -44,11 +44,22 @@ type
     slot: array [qidx_t] of item_t;
   end;
 
+  port_t: record
+    pm: pm_t;
+    holdoff: boolean;                       -- refusal hysteresis
+    fc_pending: boolean;                    -- credit update owed to the partner
+    link: link_t;
+    settling: boolean;                      -- accepted, link still in L0
+    answer: answer_t;
+    age: age_t;                             -- clocks asleep with work, checked
+  end;
+
 var
+  -- ports, with their partners
+  usp: port_t;
+  dsp: array [dsp_t] of port_t;
+
   -- switch
-  pm: array [port_t] of pm_t;
-  holdoff: array [port_t] of boolean;       -- refusal hysteresis
-  fc_pending: array [port_t] of boolean;    -- credit update owed to the partner
   down_q: array [dsp_t] of queue_t;         -- port 0 to port d
   up_q: array [dsp_t] of queue_t;           -- port d to port 0
   owes: array [dsp_t] of boolean;
@@ -57,10 +68,7 @@ var
   round_open: boolean;
   ack_pending: boolean;                     -- PME_TO_Ack at the internal source
 
-  -- partners and devices
-  link: array [port_t] of link_t;
-  settling: array [port_t] of boolean;      -- accepted, link still in L0
-  answer: array [port_t] of answer_t;
+  -- devices
   dev_owes: array [dsp_t] of boolean;       -- device got PME_Turn_Off
 
   -- budgets
@@ -71,7 +79,6 @@ var
   link_downs: 0..LINK_DOWNS;
 
   -- checks
-  age: array [port_t] of age_t;
   must_answer: array [dsp_t] of boolean;    -- copy of this round linked for the port
   answered: array [dsp_t] of boolean;       -- its PME_TO_Ack or a later marker consumed
   dev_answered: array [dsp_t] of boolean;   -- device sent its answer or was reset
@@ -127,56 +134,74 @@ end;
 -- SWITCH VIEW
 function live(d: dsp_t): boolean;
 begin
-  return link[d] != LK_DOWN & pm[d] != ST_DOWN;
+  return dsp[d].link != LK_DOWN & dsp[d].pm != ST_DOWN;
 end;
 
-function queued(p: port_t): boolean;
+function queued_up(): boolean;
 begin
-  if p = 0 then
-    return exists d: dsp_t do up_q[d].len > 0 endexists | ack_pending;
-  endif;
-  return down_q[p].len > 0;
+  return exists d: dsp_t do up_q[d].len > 0 endexists | ack_pending;
 end;
 
--- The ingress buffer of the port holds TLPs it received
-function holds(p: port_t): boolean;
+-- The ingress buffer of a port holds TLPs it received
+function holds_up(): boolean;
 begin
-  if p = 0 then
-    return exists d: dsp_t do down_q[d].len > 0 endexists;
-  endif;
-  return up_q[p].len > 0;
+  return exists d: dsp_t do down_q[d].len > 0 endexists;
 end;
 
-function busy_l1(p: port_t): boolean;
+function busy_up(): boolean;
 begin
-  return queued(p) | fc_pending[p] | holds(p);
+  return queued_up() | usp.fc_pending | holds_up();
+end;
+
+function busy_down(d: dsp_t): boolean;
+begin
+  return down_q[d].len > 0 | dsp[d].fc_pending | up_q[d].len > 0;
 end;
 
 -- A port whose link went down is busy until its reset has linked its marker.
 function switch_idle(): boolean;
 begin
-  return forall p: port_t do !busy_l1(p) endforall &
-      forall d: dsp_t do link[d] != LK_DOWN | pm[d] = ST_DOWN endforall;
+  return !busy_up() & forall d: dsp_t do !busy_down(d) endforall &
+      forall d: dsp_t do dsp[d].link != LK_DOWN | dsp[d].pm = ST_DOWN endforall;
 end;
 
 function asleep(d: dsp_t): boolean;
 begin
-  return pm[d] = ST_L1 & link[d] = LK_L1;
+  return dsp[d].pm = ST_L1 & dsp[d].link = LK_L1;
 end;
 
 -- A port counts as down only while its link is down, not while the switch
 -- still holds it in reset after the link came up.
 function dsp_all_asleep(): boolean;
 begin
-  return forall d: dsp_t do asleep(d) | link[d] = LK_DOWN endforall;
+  return forall d: dsp_t do asleep(d) | dsp[d].link = LK_DOWN endforall;
 end;
 
-function wake(p: port_t): boolean;
+function wake_up(): boolean;
 begin
-  return queued(p) | fc_pending[p];
+  return queued_up() | usp.fc_pending |
+      ((usp.pm = ST_L1_REQ | usp.pm = ST_L1) & !dsp_all_asleep());
+end;
+
+function wake_down(d: dsp_t): boolean;
+begin
+  return down_q[d].len > 0 | dsp[d].fc_pending;
 end;
 
 -- PME_TO_ACK COLLECTION
+-- Once a check can no longer read a tag, it is set to one value, so that
+-- states differing only there are explored once.
+procedure retag(var q: queue_t; old_tag: item_t; new_tag: item_t);
+begin
+  for i: qidx_t do
+    if i < q.len then
+      if q.slot[i] = old_tag then
+        q.slot[i] := new_tag;
+      endif;
+    endif;
+  endfor;
+end;
+
 procedure close_round();
 begin
   if round_open & forall d: dsp_t do !owes[d] endforall then
@@ -184,6 +209,8 @@ begin
       if must_answer[d] then
         assert answered[d] "PME_TO_Ack collected before an owed port answered";
       endif;
+      answered[d] := false;
+      retag(up_q[d], IT_MARKER_ANSWERS, IT_MARKER);
     endfor;
     round_open := false;
     ack_pending := true;
@@ -193,14 +220,14 @@ end;
 procedure consume(d: dsp_t; e: item_t);
 begin
   if e = IT_ACK then
-    if must_answer[d] then
+    if must_answer[d] & round_open then
       answered[d] := true;
     endif;
     owes[d] := false;
-    fc_pending[d] := true;
+    dsp[d].fc_pending := true;
   else
     markers[d] := markers[d] - 1;
-    if e = IT_MARKER_ANSWERS then
+    if e = IT_MARKER_ANSWERS & round_open then
       answered[d] := true;
     endif;
     if stale[d] != 0 then
@@ -220,95 +247,108 @@ begin
     if down_q[d].slot[0] = IT_DATA then
       down_done := down_done + 1;
     endif;
-    fc_pending[0] := true;
+    usp.fc_pending := true;
     pop(down_q[d]);
   endwhile;
-  push(up_q[d], (must_answer[d] & !answered[d] ? IT_MARKER_ANSWERS : IT_MARKER));
+  push(up_q[d], (round_open & must_answer[d] & !answered[d] ? IT_MARKER_ANSWERS : IT_MARKER));
   markers[d] := markers[d] + 1;
-  fc_pending[d] := false;
-  holdoff[d] := false;
+  dsp[d].fc_pending := false;
+  dsp[d].holdoff := false;
 end;
 
 -- PORT MACHINE
-procedure step(p: port_t; expired: boolean);
+procedure advance(var s: port_t; l1_due: boolean; wakes: boolean; ans: answer_t);
 var
-  l1_due: boolean;
-  wakes: boolean;
   back_in_l0: boolean;
-  was_holdoff: boolean;
-  ans: answer_t;
 begin
-  ans := answer[p];
-  answer[p] := ANS_NONE;
-  was_holdoff := holdoff[p];
-  holdoff[p] := false;
-
-  if p != 0 & link[p] = LK_DOWN then
-    assert ans = ANS_NONE "answer from a link that is down";
-    if pm[p] != ST_DOWN then
-      port_reset(p);
-    endif;
-    pm[p] := ST_DOWN;
-    return;
-  endif;
-
   if ans != ANS_NONE then
-    assert pm[p] = ST_L1_REQ "answer without a request";
+    assert s.pm = ST_L1_REQ "answer without a request";
   endif;
 
-  if p = 0 then
-    l1_due := expired & switch_idle() & dsp_all_asleep() & !was_holdoff;
-    wakes := wake(p) | ((pm[p] = ST_L1_REQ | pm[p] = ST_L1) & !dsp_all_asleep());
-  else
-    l1_due := expired & !busy_l1(p) & !was_holdoff;
-    wakes := wake(p);
-  endif;
-  -- After an accept the link shows L0 until it has entered the low state,
-  -- which must not be taken for the end of an exit.
-  back_in_l0 := link[p] = LK_L0 & !settling[p];
+  -- After an accept the link may show L0 until it has entered the low
+  -- state, which must not be taken for the end of an exit.
+  back_in_l0 := s.link = LK_L0 & !s.settling;
 
-  switch pm[p]
+  switch s.pm
   case ST_DOWN:
-    pm[p] := ST_L0;
+    s.pm := ST_L0;
   case ST_L0:
-    if link[p] = LK_L1 & wakes then
-      pm[p] := ST_EXIT;
-    elsif link[p] = LK_L0 & l1_due then
-      pm[p] := ST_L1_REQ;
+    if s.link = LK_L1 & wakes then
+      s.pm := ST_EXIT;
+    elsif s.link = LK_L0 & l1_due then
+      s.pm := ST_L1_REQ;
     endif;
   case ST_L1_REQ:
     if ans = ANS_ACCEPT then
-      pm[p] := ST_L1;
+      s.pm := ST_L1;
     elsif ans = ANS_REFUSE then
-      pm[p] := ST_L0;
-      holdoff[p] := true;
+      s.pm := ST_L0;
+      s.holdoff := true;
     endif;
   case ST_L1:
     if wakes then
-      pm[p] := ST_EXIT;
+      s.pm := ST_EXIT;
     elsif back_in_l0 then
-      pm[p] := ST_L0;
+      s.pm := ST_L0;
     endif;
   case ST_EXIT:
     if back_in_l0 then
-      pm[p] := ST_L0;
+      s.pm := ST_L0;
     endif;
   endswitch;
+end;
+
+procedure step_up(expired: boolean);
+var
+  ans: answer_t;
+  was_holdoff: boolean;
+begin
+  ans := usp.answer;
+  usp.answer := ANS_NONE;
+  was_holdoff := usp.holdoff;
+  usp.holdoff := false;
+  advance(usp, expired & switch_idle() & dsp_all_asleep() & !was_holdoff, wake_up(), ans);
+end;
+
+procedure step_down(d: dsp_t);
+var
+  ans: answer_t;
+  was_holdoff: boolean;
+begin
+  ans := dsp[d].answer;
+  dsp[d].answer := ANS_NONE;
+  was_holdoff := dsp[d].holdoff;
+  dsp[d].holdoff := false;
+
+  if dsp[d].link = LK_DOWN then
+    assert ans = ANS_NONE "answer from a link that is down";
+    if dsp[d].pm != ST_DOWN then
+      port_reset(d);
+    endif;
+    dsp[d].pm := ST_DOWN;
+  else
+    advance(dsp[d], !busy_down(d) & !was_holdoff, wake_down(d), ans);
+  endif;
 end;
 
 -- START
 startstate
 begin
-  for p: port_t do
-    pm[p] := (p = 0 ? ST_L0 : ST_DOWN);
-    holdoff[p] := false;
-    fc_pending[p] := false;
-    link[p] := (p = 0 ? LK_L0 : LK_DOWN);
-    settling[p] := false;
-    answer[p] := ANS_NONE;
-    age[p] := 0;
-  endfor;
+  usp.pm := ST_L0;
+  usp.holdoff := false;
+  usp.fc_pending := false;
+  usp.link := LK_L0;
+  usp.settling := false;
+  usp.answer := ANS_NONE;
+  usp.age := 0;
   for d: dsp_t do
+    dsp[d].pm := ST_DOWN;
+    dsp[d].holdoff := false;
+    dsp[d].fc_pending := false;
+    dsp[d].link := LK_DOWN;
+    dsp[d].settling := false;
+    dsp[d].answer := ANS_NONE;
+    dsp[d].age := 0;
     down_q[d].len := 0;
     undefine down_q[d].slot;
     up_q[d].len := 0;
@@ -333,137 +373,186 @@ begin
   up_done := 0;
 end;
 
+
 -- CLOCK
 -- The upstream timer may be found expired at any clock. The downstream timers
 -- expire at the first idle clock, and a refusal holds them one clock more.
-ruleset t0: boolean do
+procedure exit_bound(var s: port_t; work: boolean);
+begin
+  if s.link = LK_L1 & s.pm != ST_EXIT & work then
+    assert s.age < EXIT_BOUND "sleeping port holds work past the exit bound";
+    s.age := s.age + 1;
+  else
+    s.age := 0;
+  endif;
+end;
+
+-- The DLL takes a pending credit update in any cycle its link is in L0
+procedure send_update(var s: port_t);
+begin
+  if s.link = LK_L0 & !s.settling then
+    s.fc_pending := false;
+  endif;
+end;
+
+ruleset upstream_expired: boolean do
   rule "clock"
     true
   ==>
   var
-    exp: array [port_t] of boolean;
-    need_exit: boolean;
     was_up: pm_t;
   begin
-    exp[0] := t0;
-    exp[1] := true;
-    exp[2] := true;
-
     -- Exit bound, from the state before the edge
-    for p: port_t do
-      need_exit := link[p] = LK_L1 & pm[p] != ST_EXIT &
-          (wake(p) | (p = 0 & link[p] = LK_L1 & !dsp_all_asleep()));
-      if need_exit then
-        assert age[p] < EXIT_BOUND "sleeping port holds work past the exit bound";
-        age[p] := age[p] + 1;
-      else
-        age[p] := 0;
-      endif;
+    exit_bound(usp, queued_up() | usp.fc_pending | !dsp_all_asleep());
+    for d: dsp_t do
+      exit_bound(dsp[d], wake_down(d));
     endfor;
 
-    -- The DLL takes a pending credit update in any cycle its link is in L0
-    for p: port_t do
-      if link[p] = LK_L0 & !settling[p] then
-        fc_pending[p] := false;
-      endif;
+    send_update(usp);
+    for d: dsp_t do
+      send_update(dsp[d]);
     endfor;
 
-    was_up := pm[0];
-    for p: port_t do
-      step(p, exp[p]);
+    -- Port 0 steps on the downstream state before the edge
+    was_up := usp.pm;
+    step_up(upstream_expired);
+    for d: dsp_t do
+      step_down(d);
     endfor;
 
-    if was_up != ST_L1_REQ & pm[0] = ST_L1_REQ then
+    if was_up != ST_L1_REQ & usp.pm = ST_L1_REQ then
       for d: dsp_t do
-        assert link[d] = LK_DOWN | (link[d] = LK_L1 & !settling[d])
+        assert dsp[d].link = LK_DOWN | (dsp[d].link = LK_L1 & !dsp[d].settling)
             "upstream L1 requested while a downstream link is awake";
-        assert down_q[d].len = 0 & up_q[d].len = 0 & !fc_pending[d]
+        assert down_q[d].len = 0 & up_q[d].len = 0 & !dsp[d].fc_pending
             "upstream L1 requested with a TLP or update pending";
       endfor;
-      assert !ack_pending & !fc_pending[0] "upstream L1 requested with a message pending";
+      assert !ack_pending & !usp.fc_pending "upstream L1 requested with a message pending";
     endif;
   end;
 endruleset;
 
 -- LINK PARTNERS
-ruleset p: port_t do
+procedure partner_accepts(var s: port_t);
+begin
+  s.answer := ANS_ACCEPT;
+  s.settling := true;
+end;
+
+procedure link_enters_l1(var s: port_t);
+begin
+  s.link := LK_L1;
+  s.settling := false;
+end;
+
+function may_answer(s: port_t): boolean;
+begin
+  return s.pm = ST_L1_REQ & s.answer = ANS_NONE & s.link = LK_L0 & !s.settling;
+end;
+
+rule "partner of port 0 accepts"
+  may_answer(usp)
+==>
+begin
+  partner_accepts(usp);
+end;
+
+rule "partner of port 0 refuses"
+  may_answer(usp)
+==>
+begin
+  usp.answer := ANS_REFUSE;
+end;
+
+rule "link of port 0 enters L1"
+  usp.settling
+==>
+begin
+  link_enters_l1(usp);
+end;
+
+-- On pm_exit, or because the partner has traffic of its own
+rule "link of port 0 exits"
+  usp.link = LK_L1
+==>
+begin
+  usp.link := LK_L0;
+end;
+
+ruleset d: dsp_t do
   rule "partner accepts"
-    pm[p] = ST_L1_REQ & answer[p] = ANS_NONE & link[p] = LK_L0 & !settling[p]
+    may_answer(dsp[d])
   ==>
   begin
-    answer[p] := ANS_ACCEPT;
-    settling[p] := true;
+    partner_accepts(dsp[d]);
   end;
 
   rule "partner refuses"
-    pm[p] = ST_L1_REQ & answer[p] = ANS_NONE & link[p] = LK_L0 & !settling[p]
+    may_answer(dsp[d])
   ==>
   begin
-    answer[p] := ANS_REFUSE;
+    dsp[d].answer := ANS_REFUSE;
   end;
 
   rule "link enters L1"
-    settling[p]
+    dsp[d].settling
   ==>
   begin
-    link[p] := LK_L1;
-    settling[p] := false;
+    link_enters_l1(dsp[d]);
   end;
 
-  -- On pm_exit, or because the partner has traffic of its own
   rule "link exits"
-    link[p] = LK_L1
+    dsp[d].link = LK_L1
   ==>
   begin
-    link[p] := LK_L0;
+    dsp[d].link := LK_L0;
   end;
-
 endruleset;
 
 ruleset d: dsp_t do
   rule "link down"
-    link[d] != LK_DOWN & link_downs < LINK_DOWNS
+    dsp[d].link != LK_DOWN & link_downs < LINK_DOWNS
   ==>
   begin
-    link[d] := LK_DOWN;
-    settling[d] := false;
-    answer[d] := ANS_NONE;
+    dsp[d].link := LK_DOWN;
+    dsp[d].settling := false;
+    dsp[d].answer := ANS_NONE;
     dev_owes[d] := false;
     dev_answered[d] := true;
     link_downs := link_downs + 1;
   end;
 
   rule "link up"
-    link[d] = LK_DOWN & pm[d] = ST_DOWN
+    dsp[d].link = LK_DOWN & dsp[d].pm = ST_DOWN
   ==>
   begin
-    link[d] := LK_L0;
+    dsp[d].link := LK_L0;
   end;
 endruleset;
 
 -- ROOT
--- The model is the same with ports 1 and 2 swapped, so the root's TLPs go to
--- port 1 only.
-rule "root sends a TLP"
-  root_tlps < ROOT_TLPS & link[0] = LK_L0 & !settling[0] &
-  (!live(1) | down_q[1].len < QDEPTH)
-==>
-begin
-  root_tlps := root_tlps + 1;
-  down_sent := down_sent + 1;
-  if live(1) then
-    push(down_q[1], IT_DATA);
-  else
-    down_done := down_done + 1;
-    fc_pending[0] := true;
-  endif;
-end;
+ruleset d: dsp_t do
+  rule "root sends a TLP"
+    root_tlps < ROOT_TLPS & usp.link = LK_L0 & !usp.settling &
+    (!live(d) | down_q[d].len < QDEPTH)
+  ==>
+  begin
+    root_tlps := root_tlps + 1;
+    down_sent := down_sent + 1;
+    if live(d) then
+      push(down_q[d], IT_DATA);
+    else
+      down_done := down_done + 1;
+      usp.fc_pending := true;
+    endif;
+  end;
+endruleset;
 
 -- The root sends PME_Turn_Off after its other TLPs, and only once the
 -- previous one was answered.
 rule "root sends PME_Turn_Off"
   turn_offs < TURN_OFFS & acks_seen = turn_offs & root_tlps = ROOT_TLPS &
-  link[0] = LK_L0 & !settling[0] &
+  usp.link = LK_L0 & !usp.settling &
   forall d: dsp_t do !live(d) | down_q[d].len < QDEPTH endforall
 ==>
 begin
@@ -471,7 +560,7 @@ begin
   for d: dsp_t do
     must_answer[d] := live(d);
     answered[d] := false;
-    dev_answered[d] := !live(d);
+    dev_answered[d] := !live(d) | dev_pmes = DEV_PMES;
     if live(d) then
       push(down_q[d], IT_TURN_OFF);
       owes[d] := true;
@@ -490,16 +579,21 @@ end;
 -- the link failures still to come.
 ruleset d: dsp_t do
   rule "device sends PM_PME"
-    dev_pmes < DEV_PMES & link[d] = LK_L0 & !settling[d] & live(d) &
+    dev_pmes < DEV_PMES & dsp[d].link = LK_L0 & !dsp[d].settling & live(d) &
     up_q[d].len + LINK_DOWNS - link_downs < QDEPTH
   ==>
   begin
     dev_pmes := dev_pmes + 1;
     push(up_q[d], (dev_answered[d] ? IT_PM_PME : IT_PM_PME_EARLY));
+    if dev_pmes = DEV_PMES then
+      for e: dsp_t do
+        dev_answered[e] := true;
+      endfor;
+    endif;
   end;
 
   rule "device sends PME_TO_Ack"
-    dev_owes[d] & link[d] = LK_L0 & !settling[d] & live(d) &
+    dev_owes[d] & dsp[d].link = LK_L0 & !dsp[d].settling & live(d) &
     up_q[d].len + LINK_DOWNS - link_downs < QDEPTH
   ==>
   begin
@@ -513,7 +607,7 @@ endruleset;
 -- An egress starts nothing while its port machine or its link is out of L0.
 ruleset d: dsp_t do
   rule "egress d sends"
-    down_q[d].len > 0 & pm[d] = ST_L0 & link[d] = LK_L0
+    down_q[d].len > 0 & dsp[d].pm = ST_L0 & dsp[d].link = LK_L0
   ==>
   begin
     if down_q[d].slot[0] = IT_DATA then
@@ -521,12 +615,12 @@ ruleset d: dsp_t do
     else
       dev_owes[d] := true;
     endif;
-    fc_pending[0] := true;
+    usp.fc_pending := true;
     pop(down_q[d]);
   end;
 
   rule "egress 0 takes from port d"
-    up_q[d].len > 0 & pm[0] = ST_L0 & link[0] = LK_L0
+    up_q[d].len > 0 & usp.pm = ST_L0 & usp.link = LK_L0
   ==>
   var e: item_t;
   begin
@@ -535,7 +629,7 @@ ruleset d: dsp_t do
     switch e
     case IT_PM_PME, IT_PM_PME_EARLY:
       up_done := up_done + 1;
-      fc_pending[d] := true;
+      dsp[d].fc_pending := true;
     case IT_ACK, IT_MARKER, IT_MARKER_ANSWERS:
       consume(d, e);
     else
@@ -545,7 +639,7 @@ ruleset d: dsp_t do
 endruleset;
 
 rule "egress 0 sends PME_TO_Ack"
-  ack_pending & pm[0] = ST_L0 & link[0] = LK_L0
+  ack_pending & usp.pm = ST_L0 & usp.link = LK_L0
 ==>
 begin
   assert acks_seen < turn_offs "PME_TO_Ack without PME_Turn_Off";
@@ -556,16 +650,41 @@ begin
   endfor;
   acks_seen := acks_seen + 1;
   ack_pending := false;
+  if acks_seen = TURN_OFFS then
+    for d: dsp_t do
+      must_answer[d] := false;
+      dev_answered[d] := true;
+      retag(up_q[d], IT_PM_PME_EARLY, IT_PM_PME);
+    endfor;
+  endif;
 end;
 
 -- PROPERTIES
+function data_queued(): 0..NDSP * QDEPTH;
+var n: 0..NDSP * QDEPTH;
+begin
+  n := 0;
+  for d: dsp_t do
+    n := n + count_in(down_q[d], IT_DATA, IT_DATA);
+  endfor;
+  return n;
+end;
+
+function pmes_queued(): 0..NDSP * QDEPTH;
+var n: 0..NDSP * QDEPTH;
+begin
+  n := 0;
+  for d: dsp_t do
+    n := n + count_in(up_q[d], IT_PM_PME, IT_PM_PME_EARLY);
+  endfor;
+  return n;
+end;
+
 invariant "nothing lost toward the downstream ports"
-  down_sent = down_done + count_in(down_q[1], IT_DATA, IT_DATA) +
-      count_in(down_q[2], IT_DATA, IT_DATA);
+  down_sent = down_done + data_queued();
 
 invariant "nothing lost toward port 0"
-  dev_pmes = up_done + count_in(up_q[1], IT_PM_PME, IT_PM_PME_EARLY) +
-      count_in(up_q[2], IT_PM_PME, IT_PM_PME_EARLY);
+  dev_pmes = up_done + pmes_queued();
 
 invariant "at most one PME_TO_Ack per PME_Turn_Off"
   acks_seen + (ack_pending ? 1 : 0) <= turn_offs;
@@ -578,5 +697,5 @@ liveness "every TLP and message drains"
   !ack_pending & !round_open & acks_seen = turn_offs;
 
 liveness "the whole switch can reach L1"
-  link[0] = LK_L1 & forall p: port_t do !fc_pending[p] endforall &
+  usp.link = LK_L1 & !usp.fc_pending & forall d: dsp_t do !dsp[d].fc_pending endforall &
   forall d: dsp_t do down_q[d].len = 0 & up_q[d].len = 0 endforall;

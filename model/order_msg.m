@@ -2,6 +2,9 @@
 -- The switch keeps a FIFO per class, stamps NP and Cpl with the posted count,
 -- and looks IDO requests up in a requester-ID table that can lose IDs.
 -- Every delivery is checked against the PCI Express passing rules.
+-- Partner credits are left out of the state. They come and go at any time,
+-- so a head may be sent in any state and the states reached are the same.
+-- IDs are a scalarset, because only their equality matters.
 
 const
   NTLP: 4;      -- TLPs the source sends
@@ -12,7 +15,7 @@ type
   cls_t: enum { P, NP, CPL };
   idx_t: 0..NTLP-1;
   cnt_t: 0..NTLP;
-  id_t: 0..NID-1;
+  id_t: scalarset(NID);
   slot_t: 0..TABLE-1;
 
   tlp_t: record
@@ -28,7 +31,6 @@ var
   tlp: array [idx_t] of tlp_t;
   sent: cnt_t;                          -- TLPs linked so far
   state: array [idx_t] of enum { FREE, QUEUED, DONE };
-  credit: array [cls_t] of boolean;     -- partner shows credits
   p_linked: cnt_t;
   p_started: cnt_t;
   table_valid: array [slot_t] of boolean;
@@ -158,9 +160,6 @@ begin
   for i: idx_t do
     state[i] := FREE;
   endfor;
-  for c: cls_t do
-    credit[c] := false;
-  endfor;
   p_linked := 0;
   p_started := 0;
   for s: slot_t do
@@ -191,16 +190,6 @@ ruleset i: idx_t do
   end;
 endruleset;
 
--- PARTNER CREDITS
-ruleset c: cls_t do
-  rule "credits change"
-    true
-  ==>
-  begin
-    credit[c] := !credit[c];
-  end;
-endruleset;
-
 -- EGRESS
 ruleset c: cls_t do
   rule "drop aborted head"
@@ -213,7 +202,7 @@ ruleset c: cls_t do
   end;
 
   rule "send head"
-    has_head(c) & !tlp[head(c)].aborted & eligible(head(c)) & credit[c]
+    has_head(c) & !tlp[head(c)].aborted & eligible(head(c))
   ==>
   var i: idx_t;
   begin
@@ -227,6 +216,15 @@ ruleset c: cls_t do
   end;
 endruleset;
 
+-- END
+-- Deadlock detection is set to stuck, so a run that cannot end every TLP
+-- is an error.
+rule "every TLP has ended"
+  sent = NTLP & forall i: idx_t do state[i] = DONE endforall
+==>
+begin
+end;
+
 -- PROPERTIES
 invariant "stamp never names a later posted TLP"
   forall i: idx_t do
@@ -234,9 +232,9 @@ invariant "stamp never names a later posted TLP"
   end;
 
 invariant "posted never blocked by other classes"
-  has_head(P) & credit[P] & !tlp[head(P)].aborted -> eligible(head(P));
+  has_head(P) & !tlp[head(P)].aborted -> eligible(head(P));
 
-invariant "queued heads make progress once posted credits flow"
+invariant "queued heads make progress once posted TLPs start"
   forall c: cls_t do
     (has_head(c) & !eligible(head(c))) -> (has_head(P) & p_started < p_linked)
   end;
