@@ -618,10 +618,17 @@ do not keep it on.
 Model
 ~~~~~
 
-The Murphi model of L1 coordination, run by ``make model``, checks these
-rules at the level of handshake messages with port 0 and two downstream
-ports. It checks that a port holding work in L1 asserts ``pm_exit`` within two
-cycles, that nothing is lost, that port 0 requests L1 only when both
+Two Murphi models check these rules at the level of messages, and ``make
+model`` runs them with rumur outside continuous integration, together with
+the two ordering models described in the verification notes.
+
+L1 coordination
+^^^^^^^^^^^^^^^
+
+The model of L1 coordination (``l1_coord``) has port 0 and two downstream
+ports, which are interchangeable, so rumur explores each state once up to
+their exchange. It checks that a port holding work in L1 asserts ``pm_exit`` within
+two cycles, that nothing is lost, that port 0 requests L1 only when both
 downstream links are in L1 or down and nothing is queued or owed, that
 exactly one PME_TO_Ack follows each PME_Turn_Off and only after every port
 that owed has answered, with every PM_PME sent before the answer ahead of
@@ -649,10 +656,100 @@ The model leaves out the following, which the top-level tests cover:
   bound is not checked;
 * L0s, and the entry timers of the downstream ports, which run out at their
   first idle cycle;
-* credits, TLP data, and traffic beyond one TLP from the root to port 1
-  followed by one PME_Turn_Off, one PM_PME from a downstream port and one
-  downstream link failure;
+* credits, TLP data, and traffic beyond one TLP from the root to a
+  downstream port followed by one PME_Turn_Off, one PM_PME from a downstream
+  port and one downstream link failure;
 * Secondary Bus Reset, hot reset, D3hot and a reset of the whole switch.
+
+Second resets, second PME_Turn_Off rounds and Secondary Bus Reset are in the
+PME_TO_Ack model below, without L1.
+
+PME_TO_Ack collection
+^^^^^^^^^^^^^^^^^^^^^
+
+The model of the collection (``pme_ack``) follows the mechanism of the
+microarchitecture notes (Power and resets, Reset marker) with two
+downstream ports, again a scalarset. It contains:
+
+* the root, which sends two PME_Turn_Off messages, the second possibly
+  before the first is answered, with the routing and the link of each as
+  separate events;
+* per port, two resets, each by a link failure or by Secondary Bus Reset
+  (link up during the drain), each going through its drain, the rise of the
+  port reset and its end, with the need for a marker decided when the
+  condition appears;
+* per device, one PM_PME and one PME_TO_Ack for every copy it receives,
+  sent only while the port has credits (no marker owed or held);
+* per port, the P queue toward port 0 as one FIFO of PM_PME, PME_TO_Ack and
+  reset markers, and one marker entry, so a marker owed while the previous
+  one is held is linked only after that one is released, and a marker may
+  be linked at any time after it is owed;
+* the owes bits, stale marking, the pending flag and the PME_TO_Ack waiting
+  in the internal source, where a second request merges.
+
+Every event is one rule, so the events of one cycle are explored in every
+order. For the checks, a port owes from the link of a copy while it is not
+in a reset (a copy linked during a drain is dropped with it), and it answers
+when its PME_TO_Ack is taken at port 0 or when a marker is taken whose reset
+began after the port began to owe. A second copy to a port that already owes
+does not start the debt again. The model checks that:
+
+* a PME_TO_Ack is requested only with a PME_Turn_Off outstanding, and never
+  before every port that owes has answered;
+* no PM_PME sent before its port's answer is still queued when the
+  PME_TO_Ack is requested;
+* the marker of a reset that began before the port's copy was queued never
+  clears the owes bit;
+* once every queue has drained, no owes bit or pending flag is set and every
+  PME_Turn_Off has been answered, and a state where nothing can move is an
+  error unless everything has drained;
+* a message that its receiver does not expect is an error.
+
+Six switches in the model restore parts of the mechanism as it stood before
+the faults of the design review (section Port reset answers and PME_TO_Ack
+collection) were fixed. ``make model`` clears each one alone and requires
+the model to fail with the error below. With all six cleared the model
+fails first on row 6.
+
+================================  ====  ==================================================
+Switch cleared                    Row   First error found
+================================  ====  ==================================================
+``PENDING_ON_FORWARD``            5     both ports reset between routing and link, and no
+                                        PME_TO_Ack leaves once everything has drained
+``PENDING_ON_DROP``               6     a PME_Turn_Off with no live port is answered
+                                        before the ports that owe from the first one
+``MARKER_AGAIN_WHEN_STALE``       3     a copy makes the held marker stale, a second reset
+                                        of the port needs no marker, and its owes bit
+                                        stays set
+``NOT_LIVE_WHILE_OWED``           4     a copy is linked while the marker is owed, and
+                                        that marker clears the owes bit
+``NOT_LIVE_WHILE_DRAINING``       none  a copy linked in the drain of a second reset,
+                                        after it was decided that the reset needs no
+                                        marker, makes the held marker stale, and the
+                                        owes bit stays set
+``STALE_ONLY_WHERE_OWED``         9     a copy for one port makes the other port's
+                                        answering marker stale, and its owes bit stays set
+================================  ====  ==================================================
+
+The model cannot see three things that happen within one cycle, and it
+relies on the design for them:
+
+* A port whose reset condition appears in the cycle a copy is linked either
+  is not live for that link, or has its held marker seen as stale by the
+  decision on a new marker.
+* A link that sets the pending flag in the cycle a PME_TO_Ack is requested
+  leaves the flag set, so that its collection is not lost.
+* A port named at routing that is not live at the link gets no copy. A port
+  whose reset has ended while its marker is still owed has no drain to drop
+  the copy, and its device would receive PME_Turn_Off that no owes bit
+  waits for.
+
+The model leaves out credits and TLP data, the posted requests ahead of the
+copies, the replay of a PME_Turn_Off discarded with ``rx_err``, a malformed
+PME_Turn_Off, the length of the drain, L1, and a reset of the whole switch.
+
+Run time
+^^^^^^^^
 
 Resets
 ------

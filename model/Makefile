@@ -12,11 +12,12 @@ RUMUR_FLAGS_pme_ack    := --deadlock-detection stuck
 # Each switch of the PME_TO_Ack mechanism, cleared alone, must bring back
 # the fault it closes, with this message.
 PME_FAULTS := PENDING_ON_FORWARD PENDING_ON_DROP MARKER_AGAIN_WHEN_STALE \
-  NOT_LIVE_WHILE_OWED STALE_ONLY_WHERE_OWED
+  NOT_LIVE_WHILE_OWED NOT_LIVE_WHILE_DRAINING STALE_ONLY_WHERE_OWED
 EXPECT_PENDING_ON_FORWARD      := invariant "no owes bit or pending flag left once everything has drained" failed
 EXPECT_PENDING_ON_DROP         := PME_TO_Ack requested before a port that owed answered
 EXPECT_MARKER_AGAIN_WHEN_STALE := invariant "no owes bit or pending flag left once everything has drained" failed
 EXPECT_NOT_LIVE_WHILE_OWED     := a reset that began before the copy was queued answered it
+EXPECT_NOT_LIVE_WHILE_DRAINING := invariant "no owes bit or pending flag left once everything has drained" failed
 EXPECT_STALE_ONLY_WHERE_OWED   := invariant "no owes bit or pending flag left once everything has drained" failed
 FAULT_RUNS := $(addprefix pme_ack_without_,$(PME_FAULTS))
 

@@ -7,12 +7,13 @@ const
   DOWN_DEPTH: 2;     -- copies queued at one egress
   UP_DEPTH: 5;       -- PMES + TURN_OFFS + RESETS, so no device waits for room
 
-  -- The mechanism. The earlier logic had all five false, and make model
-  -- checks that clearing any one of them brings back its fault.
+  -- The mechanism. Each switch, cleared, restores one part of the earlier
+  -- logic, and make model checks that each one alone brings back a fault.
   PENDING_ON_FORWARD: true;     -- a forwarded PME_Turn_Off sets the pending flag
   PENDING_ON_DROP: true;        -- so does a dropped one, which then waits for the owes bits
   MARKER_AGAIN_WHEN_STALE: true;
   NOT_LIVE_WHILE_OWED: true;    -- a port whose marker is owed is not live
+  NOT_LIVE_WHILE_DRAINING: true;
   STALE_ONLY_WHERE_OWED: true;  -- a copy notes as stale only the markers of its own ports
 
 type
@@ -47,6 +48,7 @@ type
     pmes: 0..PMES;
 
     -- source buffer
+    marker_needed: boolean;         -- decided when the reset condition appears
     marker_owed: boolean;
     marker_held: boolean;           -- linked and not yet released by egress 0
 
@@ -106,11 +108,12 @@ begin
 end;
 
 -- PORT VIEW
--- Secondary Bus Reset leaves the link up during the drain, so the port is
--- still live there.
+-- Secondary Bus Reset leaves the link up during the drain, where the
+-- earlier logic kept the port live.
 function live(d: port_t): boolean;
 begin
-  return (port[d].phase = RUN | (port[d].phase = DRAIN & !port[d].link_failed)) &
+  return (port[d].phase = RUN |
+      (!NOT_LIVE_WHILE_DRAINING & port[d].phase = DRAIN & !port[d].link_failed)) &
       (!NOT_LIVE_WHILE_OWED | !port[d].marker_owed);
 end;
 
@@ -186,6 +189,7 @@ begin
     undefine port[d].up.slot;
     port[d].device_acks := 0;
     port[d].pmes := 0;
+    undefine port[d].marker_needed;
     port[d].marker_owed := false;
     port[d].marker_held := false;
     port[d].owes := false;
@@ -362,6 +366,16 @@ ruleset d: port_t; link_failed: boolean do
     if port[d].must_answer then
       port[d].reset_answers := true;
     endif;
+
+    -- A marker still owed or held stands behind everything the port linked,
+    -- unless a copy came after it.
+    if port[d].marker_owed then
+      port[d].marker_needed := false;
+    elsif port[d].marker_held then
+      port[d].marker_needed := MARKER_AGAIN_WHEN_STALE & port[d].stale;
+    else
+      port[d].marker_needed := true;
+    endif;
   end;
 endruleset;
 
@@ -374,11 +388,10 @@ ruleset d: port_t do
     undefine port[d].link_failed;
     port[d].copies := 0;
     port[d].device_acks := 0;
-    if !port[d].marker_held then
-      port[d].marker_owed := true;
-    elsif MARKER_AGAIN_WHEN_STALE & port[d].stale then
+    if port[d].marker_needed then
       port[d].marker_owed := true;
     endif;
+    undefine port[d].marker_needed;
   end;
 
   rule "port reset ends"
