@@ -752,6 +752,44 @@ PME_Turn_Off, the length of the drain, L1, and a reset of the whole switch.
 Run time
 ^^^^^^^^
 
+``make model`` must finish within five minutes. It compiles the checkers two
+at a time, runs each model with two threads and then the six fault runs of
+``pme_ack`` two at a time with one thread each, so it keeps to two cores.
+The figures below come from one run of ``make model`` on the shared 8-core
+machine while other builds ran (load average about 20), timed with ``date``
+before and after.
+
+==========================  ==========  =============  ==========
+Step                        States      Earlier        Time (s)
+==========================  ==========  =============  ==========
+compiling four checkers                                27
+``order_msg``               441,655     7,066,440      17
+``order_pipe``              31,229      31,229         1
+``l1_coord``                1,308,332   2,225,851      110
+``pme_ack``                 886,690                    15
+six fault runs                                         41
+whole ``make model``                                   211
+==========================  ==========  =============  ==========
+
+The earlier state counts are those of the models before the changes below.
+Their checkers, run alone on one thread under the same load, took 557 s
+(``order_msg``) and 412 s (``l1_coord``). No bound was reduced and no
+property removed:
+
+* ``order_msg`` kept the partner credit of each class as state that could
+  change at any time. A credit only allows a send, so it is left out and a
+  head may be sent in any state. The same states are reached, and the
+  property that posted TLPs are never blocked is now checked in all of them.
+  The IDs are a scalarset. Deadlock detection now requires every TLP to end.
+* ``l1_coord`` makes the downstream ports a scalarset, so the root's TLP may
+  go to either of them. The tags that only the PME_TO_Ack checks read are
+  set to one value once the round that reads them is over. About half of its
+  time is the proof of its two liveness properties, which rumur does on one
+  thread after the search.
+* ``pme_ack`` has no event for the return of the marker entry to the free
+  list. A marker may be linked at any time after it is owed, which already
+  covers every time the entry could come back.
+
 Resets
 ------
 
