@@ -706,9 +706,9 @@ does not start the debt again. The model checks that:
   error unless everything has drained;
 * a message that its receiver does not expect is an error.
 
-Six switches in the model restore parts of the mechanism as it stood before
-the faults of the design review (section Port reset answers and PME_TO_Ack
-collection) were fixed. ``make model`` clears each one alone and requires
+Six switches in the model restore parts of the mechanism as the
+microarchitecture notes described it before the faults of the design review
+(section Port reset answers and PME_TO_Ack collection) were fixed. ``make model`` clears each one alone and requires
 the model to fail with the error below. With all six cleared the model
 fails first on row 6.
 
