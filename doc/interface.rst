@@ -621,7 +621,7 @@ Model
 
 Two Murphi models check these rules at the level of messages, and ``make
 model`` runs them with rumur outside continuous integration, together with
-the two ordering models described in the verification notes.
+the two ordering models described in Verification, section Models.
 
 L1 coordination
 ^^^^^^^^^^^^^^^
