@@ -1,6 +1,7 @@
 -- Collection of PME_TO_Ack from two downstream ports, at the level of messages.
 
 const
+  NDSP: 2;           -- downstream ports
   TURN_OFFS: 2;      -- PME_Turn_Off messages from the root
   RESETS: 2;         -- resets of each downstream port
   PMES: 1;           -- PM_PME messages of each device
@@ -17,7 +18,7 @@ const
   STALE_ONLY_WHERE_OWED: true;  -- a copy notes as stale only the markers of its own ports
 
 type
-  port_t: scalarset(2);
+  port_t: scalarset(NDSP);
   up_len_t: 0..UP_DEPTH;
   up_idx_t: 0..UP_DEPTH-1;
 
