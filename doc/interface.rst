@@ -706,6 +706,14 @@ does not start the debt again. The model checks that:
   error unless everything has drained;
 * a message that its receiver does not expect is an error.
 
+The run also fails if one of its cover points is never reached. They are a
+second reset of a port, a reset that begins while a stale marker is held, a
+reset condition between the routing and the link of a PME_Turn_Off, a port
+named at routing that is not live at the link, a port not live while its
+marker is owed, a PME_Turn_Off with no live port during a collection, a
+second PME_Turn_Off joining a collection, a marker that answers, a PM_PME
+sent before its port answers, and two collections sharing one PME_TO_Ack.
+
 Six switches in the model restore parts of the mechanism as the
 microarchitecture notes described it before the faults of the design review
 (section Port reset answers and PME_TO_Ack collection) were fixed. ``make model`` clears each one alone and requires

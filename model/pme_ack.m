@@ -161,6 +161,7 @@ begin
     assert !port[d].must_answer "PME_TO_Ack requested before a port that owed answered";
     assert !holds(port[d].up, IT_PM_PME_EARLY) "PME_TO_Ack requested ahead of an earlier PM_PME";
   endfor;
+  cover "two collections share one PME_TO_Ack" ack_queued;
   covered := linked;
   pending := false;
   ack_queued := true;
@@ -217,6 +218,8 @@ rule "PME_Turn_Off is routed"
 ==>
 begin
   routing := true;
+  cover "a port whose reset has ended is not live while its marker is owed"
+      exists d: port_t do port[d].phase = RUN & port[d].marker_owed endexists;
   for d: port_t do
     port[d].in_route := live(d);
   endfor;
@@ -232,6 +235,11 @@ var
 begin
   dropped := forall d: port_t do !port[d].in_route endforall;
   copied := false;
+  cover "a second PME_Turn_Off joins an open collection" pending;
+  cover "a PME_Turn_Off with no live port meets an open collection"
+      dropped & exists d: port_t do port[d].owes endexists;
+  cover "a port named at routing is not live at the link"
+      exists d: port_t do port[d].in_route & !live(d) endexists;
   routing := false;
   linked := linked + 1;
 
@@ -303,6 +311,7 @@ ruleset d: port_t do
       assert port[d].marker_held "reset marker taken that was never linked";
       port[d].marker_held := false;
       if it = IT_MARKER_ANSWERS & port[d].must_answer then
+        cover "a reset marker answers" true;
         answered(d);
       endif;
       if port[d].stale then
@@ -345,6 +354,7 @@ ruleset d: port_t do
   begin
     port[d].pmes := port[d].pmes + 1;
     if port[d].must_answer & !port[d].answer_queued then
+      cover "a PM_PME is sent before its port answers" true;
       push(port[d].up, IT_PM_PME_EARLY);
     else
       push(port[d].up, IT_PM_PME);
@@ -358,6 +368,10 @@ ruleset d: port_t; link_failed: boolean do
     port[d].phase = RUN & port[d].resets < RESETS
   ==>
   begin
+    cover "a reset condition appears between routing and link" port[d].in_route;
+    cover "a port is reset a second time" port[d].resets = 1;
+    cover "a reset begins while a stale marker is held"
+        port[d].marker_held & port[d].stale;
     port[d].phase := DRAIN;
     port[d].link_failed := link_failed;
     port[d].resets := port[d].resets + 1;
