@@ -707,6 +707,11 @@ does not start the debt again. The model checks that:
   error unless everything has drained;
 * a message that its receiver does not expect is an error.
 
+The Resets section gives every reset whose previous marker has already been
+queued a marker of its own, where the microarchitecture notes give it one
+only when the held marker is stale. ``make model`` runs the model both ways
+(the second as ``pme_ack_with_MARKER_WHEN_HELD``), and both must pass.
+
 The run also fails if one of its cover points is never reached. They are a
 second reset of a port, a reset that begins while a stale marker is held, a
 reset condition between the routing and the link of a PME_Turn_Off, a port

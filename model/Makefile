@@ -21,18 +21,22 @@ EXPECT_NOT_LIVE_WHILE_DRAINING := invariant "no owes bit or pending flag left on
 EXPECT_STALE_ONLY_WHERE_OWED   := invariant "no owes bit or pending flag left once everything has drained" failed
 FAULT_RUNS := $(addprefix pme_ack_without_,$(PME_FAULTS))
 
+# Each option of the mechanism, set alone, must still pass
+PME_OPTIONS := MARKER_WHEN_HELD
+OPTION_RUNS := $(addprefix pme_ack_with_,$(PME_OPTIONS))
+
 CC_FLAGS := -O2 -mcx16
 CHECKERS := $(addprefix $(BUILD)/,$(MODELS))
 
-.PHONY: all $(MODELS) $(FAULT_RUNS)
+.PHONY: all $(MODELS) $(FAULT_RUNS) $(OPTION_RUNS)
 
 # Checkers are compiled two at a time and run one at a time on two threads,
-# and the short fault runs go two at a time on one thread each, so the
+# and the variants of pme_ack go two at a time on one thread each, so the
 # whole run keeps to two cores.
 all:
 	$(MAKE) -j2 $(CHECKERS)
 	$(MAKE) -j1 $(MODELS)
-	$(MAKE) -j2 THREADS=1 $(FAULT_RUNS)
+	$(MAKE) -j2 THREADS=1 $(OPTION_RUNS) $(FAULT_RUNS)
 
 $(BUILD)/%: %.m Makefile
 	mkdir -p $(BUILD)
@@ -55,3 +59,13 @@ $(FAULT_RUNS): pme_ack_without_%: pme_ack.m Makefile
 	grep -q '1 error(s) found' $(BUILD)/$@.log
 	grep -qF '$(EXPECT_$*)' $(BUILD)/$@.log
 	echo '$@: $(EXPECT_$*)'
+
+$(OPTION_RUNS): pme_ack_with_%: pme_ack.m Makefile
+	mkdir -p $(BUILD)
+	sed 's/^  $*: false;/  $*: true;/' pme_ack.m > $(BUILD)/$@.m
+	grep -q '^  $*: true;' $(BUILD)/$@.m
+	rumur --threads $(THREADS) $(RUMUR_FLAGS_pme_ack) $(BUILD)/$@.m --output $(BUILD)/$@.c
+	cc $(CC_FLAGS) -o $(BUILD)/$@ $(BUILD)/$@.c -lpthread
+	timeout 300 $(BUILD)/$@ > $(BUILD)/$@.log || { tail -20 $(BUILD)/$@.log; exit 1; }
+	grep -A6 '^Status' $(BUILD)/$@.log | grep -v '^$$'
+	grep -q "No error found" $(BUILD)/$@.log

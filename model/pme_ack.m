@@ -17,6 +17,11 @@ const
   NOT_LIVE_WHILE_DRAINING: true;
   STALE_ONLY_WHERE_OWED: true;  -- a copy notes as stale only the markers of its own ports
 
+  -- The interface gives a reset a marker of its own whenever the previous
+  -- one has been linked, stale or not. make model also runs the model with
+  -- this set.
+  MARKER_WHEN_HELD: false;
+
 type
   port_t: scalarset(NDSP);
   up_len_t: 0..UP_DEPTH;
@@ -387,7 +392,7 @@ ruleset d: port_t; link_failed: boolean do
     if port[d].marker_owed then
       port[d].marker_needed := false;
     elsif port[d].marker_held then
-      port[d].marker_needed := MARKER_AGAIN_WHEN_STALE & port[d].stale;
+      port[d].marker_needed := MARKER_WHEN_HELD | (MARKER_AGAIN_WHEN_STALE & port[d].stale);
     else
       port[d].marker_needed := true;
     endif;
