@@ -790,8 +790,8 @@ Of the variants, ``pme_ack_with_MARKER_WHEN_HELD`` explored 1,048,751 states
 in 23 s, and each fault run stopped at its error within 70,000 states.
 
 The earlier state counts are those of the models before the changes below.
-Their checkers, run alone on one thread under the same load, took 557 s
-(``order_msg``) and 412 s (``l1_coord``). No bound was reduced and no
+Their checkers, run alone on one thread at a load average of about 25, took
+557 s (``order_msg``) and 412 s (``l1_coord``). No bound was reduced and no
 property removed:
 
 * ``order_msg`` kept the partner credit of each class as state that could
