@@ -674,12 +674,13 @@ microarchitecture notes (Power and resets, Reset marker) with two
 downstream ports, again a scalarset. It contains:
 
 * the root, which sends two PME_Turn_Off messages, the second possibly
-  before the first is answered, with the routing and the link of each as
-  separate events;
+  before the first is answered, with the routing, the take by port 0's
+  buffer (which keeps only the ports still live) and the link one cycle
+  later as separate events;
 * per port, two resets, each by a link failure or by Secondary Bus Reset
   (link up during the drain), each going through its drain, the rise of the
   port reset and its end, with the need for a marker decided when the
-  condition appears;
+  condition appears (a marker unless the previous one is still owed);
 * per device, one PM_PME and one PME_TO_Ack for every copy it receives,
   sent only while the port has credits (no marker owed or held);
 * per port, the P queue toward port 0 as one FIFO of PM_PME, PME_TO_Ack and
@@ -707,16 +708,11 @@ does not start the debt again. The model checks that:
   error unless everything has drained;
 * a message that its receiver does not expect is an error.
 
-The Resets section gives every reset whose previous marker has already been
-queued a marker of its own, where the microarchitecture notes give it one
-only when the held marker is stale. ``make model`` runs the model both ways
-(the second as ``pme_ack_with_MARKER_WHEN_HELD``), and both must pass.
-
 The run also fails if one of its cover points is never reached. They are a
 second reset of a port, a reset that begins while a stale marker is held, a
-reset condition between the routing and the link of a PME_Turn_Off, a port
-named at routing that is not live at the link, a port not live while its
-marker is owed, a PME_Turn_Off with no live port during a collection, a
+reset condition between the routing and the take of a PME_Turn_Off and
+between the take and the link, a port named at routing that is not live at
+the take, a port not live while its marker is owed, a PME_Turn_Off with no live port during a collection, a
 second PME_Turn_Off joining a collection, a marker that answers, a PM_PME
 sent before its port answers, and two collections sharing one PME_TO_Ack.
 
@@ -733,7 +729,7 @@ Switch cleared                    Row   First error found
                                         PME_TO_Ack leaves once everything has drained
 ``PENDING_ON_DROP``               6     a PME_Turn_Off with no live port is answered
                                         before the ports that owe from the first one
-``MARKER_AGAIN_WHEN_STALE``       3     a copy makes the held marker stale, a second reset
+``MARKER_WHEN_HELD``              3     a copy makes the held marker stale, a second reset
                                         of the port needs no marker, and its owes bit
                                         stays set
 ``NOT_LIVE_WHILE_OWED``           4     a copy is linked while the marker is owed, and
@@ -746,18 +742,15 @@ Switch cleared                    Row   First error found
                                         answering marker stale, and its owes bit stays set
 ================================  ====  ==================================================
 
-The model cannot see three things that happen within one cycle, and it
-relies on the design for them:
+The model cannot see cycles, and it relies on the design for three
+things:
 
-* A port whose reset condition appears in the cycle a copy is linked either
-  is not live for that link, or has its held marker seen as stale by the
-  decision on a new marker.
+* The link follows the take by one cycle, so a port in its mask may see its
+  reset condition appear in between but not the end of its drain.
 * A link that sets the pending flag in the cycle a PME_TO_Ack is requested
   leaves the flag set, so that its collection is not lost.
-* A port named at routing that is not live at the link gets no copy. A port
-  whose reset has ended while its marker is still owed has no drain to drop
-  the copy, and its device would receive PME_Turn_Off that no owes bit
-  waits for.
+* A copy given to a port in the cycle its marker is linked makes that marker
+  stale.
 
 The model leaves out credits and TLP data, the posted requests ahead of the
 copies, the replay of a PME_Turn_Off discarded with ``rx_err``, a malformed

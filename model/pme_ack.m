@@ -12,15 +12,10 @@ const
   -- logic, and make model checks that each one alone brings back a fault.
   PENDING_ON_FORWARD: true;     -- a forwarded PME_Turn_Off sets the pending flag
   PENDING_ON_DROP: true;        -- so does a dropped one, which then waits for the owes bits
-  MARKER_AGAIN_WHEN_STALE: true;
+  MARKER_WHEN_HELD: true;       -- a reset needs a marker unless the previous one is owed
   NOT_LIVE_WHILE_OWED: true;    -- a port whose marker is owed is not live
   NOT_LIVE_WHILE_DRAINING: true;
   STALE_ONLY_WHERE_OWED: true;  -- a copy notes as stale only the markers of its own ports
-
-  -- The interface gives a reset a marker of its own whenever the previous
-  -- one has been linked, stale or not. make model also runs the model with
-  -- this set.
-  MARKER_WHEN_HELD: false;
 
 type
   port_t: scalarset(NDSP);
@@ -29,6 +24,9 @@ type
 
   -- RUN includes the time after the reset while the marker is owed or held
   phase_t: enum { RUN, DRAIN, RESET };
+
+  -- Port 0's buffer takes the routed PME_Turn_Off and links it a cycle later
+  stage_t: enum { IDLE, ROUTED, TAKEN };
 
   -- A PM_PME is early when its port owed an answer that it had not yet
   -- queued. A marker answers when its reset began after the port began to owe.
@@ -61,7 +59,7 @@ type
     -- tls_pm_ack
     owes: boolean;
     stale: boolean;                 -- the held marker was linked before a copy
-    in_route: boolean;              -- named by the PME_Turn_Off being routed
+    in_route: boolean;              -- in the mask of the PME_Turn_Off in flight
 
     -- checks
     must_answer: boolean;           -- a copy reaches the device, no answer taken yet
@@ -73,7 +71,8 @@ var
   port: array [port_t] of port_state_t;
 
   -- tls_pm_ack and tls_msg
-  routing: boolean;                 -- a PME_Turn_Off between routing and link
+  stage: stage_t;                   -- of the PME_Turn_Off in flight
+  route_dropped: boolean;           -- routing found no live port
   pending: boolean;
   ack_queued: boolean;              -- PME_TO_Ack waiting in tls_msg
 
@@ -206,7 +205,8 @@ begin
     port[d].answer_queued := false;
     port[d].reset_answers := false;
   endfor;
-  routing := false;
+  stage := IDLE;
+  undefine route_dropped;
   pending := false;
   ack_queued := false;
   linked := 0;
@@ -219,37 +219,48 @@ end;
 -- one cycle are explored in every order.
 -- The root may send the second PME_Turn_Off before the first is answered.
 rule "PME_Turn_Off is routed"
-  !routing & linked < TURN_OFFS
+  stage = IDLE & linked < TURN_OFFS
 ==>
 begin
-  routing := true;
   cover "a port whose reset has ended is not live while its marker is owed"
       exists d: port_t do port[d].phase = RUN & port[d].marker_owed endexists;
+  stage := ROUTED;
   for d: port_t do
     port[d].in_route := live(d);
   endfor;
+  route_dropped := forall d: port_t do !port[d].in_route endforall;
 end;
 
 -- A port that left live after routing gets no copy
+rule "PME_Turn_Off is taken"
+  stage = ROUTED
+==>
+begin
+  cover "a port named at routing is not live when the PME_Turn_Off is taken"
+      exists d: port_t do port[d].in_route & !live(d) endexists;
+  stage := TAKEN;
+  for d: port_t do
+    port[d].in_route := port[d].in_route & live(d);
+  endfor;
+end;
+
+-- One cycle after the take, so no port in the mask can have finished its
+-- drain, but a reset condition may have appeared.
 rule "PME_Turn_Off is linked"
-  routing
+  stage = TAKEN
 ==>
 var
-  dropped: boolean;
   copied: boolean;
 begin
-  dropped := forall d: port_t do !port[d].in_route endforall;
   copied := false;
   cover "a second PME_Turn_Off joins an open collection" pending;
   cover "a PME_Turn_Off with no live port meets an open collection"
-      dropped & exists d: port_t do port[d].owes endexists;
-  cover "a port named at routing is not live at the link"
-      exists d: port_t do port[d].in_route & !live(d) endexists;
-  routing := false;
+      route_dropped & exists d: port_t do port[d].owes endexists;
+  stage := IDLE;
   linked := linked + 1;
 
   for d: port_t do
-    if port[d].in_route & live(d) then
+    if port[d].in_route then
       assert port[d].copies < DOWN_DEPTH "egress queue overflows";
       port[d].copies := port[d].copies + 1;
       port[d].owes := true;
@@ -272,11 +283,12 @@ begin
     endfor;
   endif;
 
-  if dropped & !PENDING_ON_DROP then
+  if route_dropped & !PENDING_ON_DROP then
     request_ack();
-  elsif (dropped & PENDING_ON_DROP) | (!dropped & PENDING_ON_FORWARD) then
+  elsif (route_dropped & PENDING_ON_DROP) | (!route_dropped & PENDING_ON_FORWARD) then
     pending := true;
   endif;
+  undefine route_dropped;
 end;
 
 rule "collection completes"
@@ -373,7 +385,8 @@ ruleset d: port_t; link_failed: boolean do
     port[d].phase = RUN & port[d].resets < RESETS
   ==>
   begin
-    cover "a reset condition appears between routing and link" port[d].in_route;
+    cover "a reset condition appears between routing and take" port[d].in_route & stage = ROUTED;
+    cover "a reset condition appears between take and link" port[d].in_route & stage = TAKEN;
     cover "a port is reset a second time" port[d].resets = 1;
     cover "a reset begins while a stale marker is held"
         port[d].marker_held & port[d].stale;
@@ -387,12 +400,13 @@ ruleset d: port_t; link_failed: boolean do
       port[d].reset_answers := true;
     endif;
 
-    -- A marker still owed or held stands behind everything the port linked,
-    -- unless a copy came after it.
+    -- A marker still owed will stand behind everything the port linked. The
+    -- earlier logic also counted on a held one, which a copy may have
+    -- followed.
     if port[d].marker_owed then
       port[d].marker_needed := false;
     elsif port[d].marker_held then
-      port[d].marker_needed := MARKER_WHEN_HELD | (MARKER_AGAIN_WHEN_STALE & port[d].stale);
+      port[d].marker_needed := MARKER_WHEN_HELD;
     else
       port[d].marker_needed := true;
     endif;
@@ -401,7 +415,7 @@ endruleset;
 
 ruleset d: port_t do
   rule "port reset rises"
-    port[d].phase = DRAIN
+    port[d].phase = DRAIN & !(stage = TAKEN & port[d].in_route)
   ==>
   begin
     port[d].phase := RESET;
@@ -446,7 +460,7 @@ endruleset;
 -- an error unless everything has drained.
 function drained(): boolean;
 begin
-  return !routing & !ack_queued &
+  return stage = IDLE & !ack_queued &
       !(pending & forall d: port_t do !port[d].owes endforall) &
       forall d: port_t do
         port[d].copies = 0 & port[d].up.len = 0 & port[d].device_acks = 0 &
