@@ -760,27 +760,26 @@ Run time
 ^^^^^^^^
 
 ``make model`` must finish within five minutes. It compiles the checkers two
-at a time, runs each model with two threads and then the seven variants of
+at a time, runs each model with two threads and then the six fault runs of
 ``pme_ack`` two at a time with one thread each, so it keeps to two cores.
 The figures below come from one run of ``make model`` on the shared 8-core
-machine while other builds ran (load average about 12), timed with ``date``
-before and after. An earlier run at a load average of about 20, without the
-``pme_ack_with_MARKER_WHEN_HELD`` variant, took 211 s.
+machine while other builds ran (load average about 13), timed with ``date``
+before and after. An earlier run of the same models at a load average of
+about 20, before ``pme_ack`` gained the take step, took 211 s.
 
-==================================  ==========  =============  ==========
-Step                                States      Earlier        Time (s)
-==================================  ==========  =============  ==========
-compiling four checkers                                        14
-``order_msg``                       441,655     7,066,440      10
-``order_pipe``                      31,229      31,229         1
-``l1_coord``                        1,308,332   2,225,851      74
-``pme_ack``                         886,690                    12
-seven variants of ``pme_ack``                                  44
-whole ``make model``                                           155
-==================================  ==========  =============  ==========
+==========================  ==========  =============  ==========
+Step                        States      Earlier        Time (s)
+==========================  ==========  =============  ==========
+compiling four checkers                                18
+``order_msg``               441,655     7,066,440      10
+``order_pipe``              31,229      31,229         1
+``l1_coord``                1,308,332   2,225,851      89
+``pme_ack``                 1,560,842                  20
+six fault runs                                         32
+whole ``make model``                                   170
+==========================  ==========  =============  ==========
 
-Of the variants, ``pme_ack_with_MARKER_WHEN_HELD`` explored 1,048,751 states
-in 23 s, and each fault run stopped at its error within 70,000 states.
+Each fault run stopped at its error within 121,000 states.
 
 The earlier state counts are those of the models before the changes below.
 Their checkers, run alone on one thread at a load average of about 25, took
