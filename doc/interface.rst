@@ -764,8 +764,8 @@ at a time, runs each model with two threads and then the six fault runs of
 ``pme_ack`` two at a time with one thread each, so it keeps to two cores.
 The figures below come from one run of ``make model`` on the shared 8-core
 machine while other builds ran (load average about 13), timed with ``date``
-before and after. An earlier run of the same models at a load average of
-about 20, before ``pme_ack`` gained the take step, took 211 s.
+before and after. An earlier run at a load average of about 20, when
+``pme_ack`` had no take step and 886,690 states, took 211 s.
 
 ==========================  ==========  =============  ==========
 Step                        States      Earlier        Time (s)
