@@ -712,21 +712,23 @@ The run also fails if one of its cover points is never reached. They are a
 second reset of a port, a reset that begins while a stale marker is held, a
 reset condition between the routing and the take of a PME_Turn_Off and
 between the take and the link, a port named at routing that is not live at
-the take, a port not live while its marker is owed, a PME_Turn_Off with no live port during a collection, a
-second PME_Turn_Off joining a collection, a marker that answers, a PM_PME
-sent before its port answers, and two collections sharing one PME_TO_Ack.
+the take, a port not live while its marker is owed, a PME_Turn_Off with no
+live port during a collection, a second PME_Turn_Off joining a collection, a
+marker that answers, a PM_PME sent before its port answers, and two
+collections sharing one PME_TO_Ack.
 
 Six switches in the model restore parts of the mechanism as the
 microarchitecture notes described it before the faults of the design review
-(section Port reset answers and PME_TO_Ack collection) were fixed. ``make model`` clears each one alone and requires
-the model to fail with the error below. With all six cleared the model
-fails first on row 6.
+(section Port reset answers and PME_TO_Ack collection) were fixed. ``make
+model`` clears each one alone and requires the model to fail with the error
+below. With all six cleared the model fails first on row 6.
 
 ================================  ====  ==================================================
 Switch cleared                    Row   First error found
 ================================  ====  ==================================================
-``PENDING_ON_FORWARD``            5     both ports reset between routing and link, and no
-                                        PME_TO_Ack leaves once everything has drained
+``PENDING_ON_FORWARD``            5     both ports begin a reset between routing and take,
+                                        and no PME_TO_Ack leaves once everything has
+                                        drained
 ``PENDING_ON_DROP``               6     a PME_Turn_Off with no live port is answered
                                         before the ports that owe from the first one
 ``MARKER_WHEN_HELD``              3     a copy makes the held marker stale, a second reset
