@@ -42,6 +42,13 @@ either egress is accepted and exactly one must be taken. Where they differ
 in anything else (a log, a completion or a drop), the test is ambiguous and
 stops, so tests keep such TLPs out of the window.
 
+A downstream port is live in the model while its link is up, it is not in
+reset and its last reset's effects are queued. A reset that needs effects of
+its own while the previous ones still wait behind the port's writes to port 0
+has them queued, in the model, 8 cycles after the last of those writes has
+left port 0. TLPs that reach the port within 16 cycles of that point may be
+forwarded or ended at ingress.
+
 Every test runs these checks:
 
 * no TLP is lost, duplicated or misrouted, and every forwarded TLP matches
@@ -133,6 +140,31 @@ pme_late_up           a downstream link comes up after PME_Turn_Off was
                       queued and owes nothing
 pme_wake              PME_Turn_Off from an awake root to sleeping downstream
                       ports
+pme_double_reset      a port resets while its writes wait at port 0 for posted
+                      credits, comes back, owes an answer to a PME_Turn_Off
+                      it cannot receive yet and resets again: one PME_TO_Ack,
+                      behind its writes, by link down and Secondary Bus Reset
+pme_reset_window      the case above, then a second PME_Turn_Off, a root
+                      write and read and a peer write routed to the port
+                      while its second reset's effects wait: no copy, the
+                      TLPs ended at ingress, one PME_TO_Ack for both rounds
+pme_reset_race        the only live port's reset condition (link down or
+                      Secondary Bus Reset) from 20 cycles before to 10 cycles
+                      after PME_Turn_Off arrives: one PME_TO_Ack every time
+pme_dead_merge        a port that owes sends PM_PME behind writes held at
+                      port 0 and goes down, then a PME_Turn_Off finds no live
+                      port: one PME_TO_Ack, after the PM_PME
+pme_held_reset        a port that owes is held in reset while a second round
+                      goes to the other port only, as one collection (its
+                      writes held at port 0) and as two
+pme_malformed         PME_Turn_Off one dword long or short, with routing 111
+                      or a payload above Max_Payload_Size, alone and during a
+                      collection: logged and not answered, then its replay
+                      answered once; a first copy ended with the RX error flag
+                      and one with TC 7 answered once
+pme_ack_merge         two or three rounds answered in full while port 0 has
+                      no posted credits, the later ones also with no live
+                      port: one PME_TO_Ack
 reset_link_down       a downstream link drops under traffic
 reset_sbr             Secondary Bus Reset under traffic
 reset_hot             upstream hot reset under traffic
@@ -206,10 +238,20 @@ Each reset test sends a request in the first cycle the port accepts after
 the reset. The sweeps of ``l1_race``, ``pm_link_up`` and ``pme_sleep`` count
 how often they met their corner, and each fails if it never did. The
 L1 coordination tests from ``pm_link_up`` to ``pme_wake`` replay the
-counterexamples of the L1 coordination model. ``dv/tests/cases/regression.list`` gives the seeds and builds of
-every run. The main tests run in the default build and with two downstream
-ports. Smoke, enumeration and random traffic also run with eight downstream
-ports and with 128-byte and 512-byte payloads.
+counterexamples of the L1 coordination model.
+
+The collection tests from ``pme_double_reset`` to ``pme_ack_merge`` hold
+writes and messages at port 0 with a partner that advertises four posted
+headers and returns no credits until released, and each fails if what it
+means to hold was not held. ``pme_reset_race`` fails if the port owed an
+answer in none or in all of its passes. Where two collections may or may not
+share one PME_TO_Ack depending on cycle timing, the model accepts either, so
+these tests count the PME_TO_Ack themselves where the specification decides.
+
+``dv/tests/cases/regression.list`` gives the seeds and builds of every run.
+The main tests run in the default build and with two downstream ports.
+Smoke, enumeration and random traffic also run with eight downstream ports
+and with 128-byte and 512-byte payloads.
 
 Power figures
 -------------

@@ -472,6 +472,11 @@ package tb_tls_model_pkg;
     bit ack_owed[MAX_PORTS];
     bit ack_pending;
     tb_expect ack_after[$];  // posted TLPs to port 0 ahead of each returned PME_TO_Ack
+    // Reset effects (INTx release and PME_TO_Ack answer) queued behind a port's posted TLPs
+    tb_expect effects_after[MAX_PORTS][$];  // posted TLPs to port 0 ahead of the last effects
+    bit effects_due[MAX_PORTS];  // a reset's effects wait for those of the previous reset
+    longint unsigned effects_free[MAX_PORTS];  // cycle the previous effects were seen applied
+    bit owed_since_reset[MAX_PORTS];  // began to owe a PME_TO_Ack after its last reset began
     int unsigned drops[tb_err_e];
     longint unsigned matched;
     longint unsigned generated;
@@ -515,6 +520,9 @@ package tb_tls_model_pkg;
         bridge[p] = new(p);
         port[p] = new(p);
         ack_owed[p] = 0;
+        effects_due[p] = 0;
+        effects_free[p] = 0;
+        owed_since_reset[p] = 0;
         live_prev[p] = 0;
         live_change[p] = 0;
         link_prev[p] = 0;
@@ -562,7 +570,8 @@ package tb_tls_model_pkg;
     // Downstream port whose link is up and that is not in reset
     function bit port_live(int unsigned p);
       if (p == 0) return 1;
-      return port[p].link_up && !port[p].in_reset && !bridge[p].sbr() && !bridge[0].sbr();
+      return port[p].link_up && !port[p].in_reset && !bridge[p].sbr() && !bridge[0].sbr() &&
+          !effects_due[p];
     endfunction
 
     // WHOLE-SWITCH RESET
@@ -572,6 +581,9 @@ package tb_tls_model_pkg;
         bridge[p].captured_bus = 0;
         bridge[p].captured_dev = 0;
         ack_owed[p] = 0;
+        effects_after[p].delete();
+        effects_due[p] = 0;
+        owed_since_reset[p] = 0;
         link_prev[p] = 0;
         msi_cond[p] = 0;
         locked[p] = 0;
@@ -824,6 +836,9 @@ package tb_tls_model_pkg;
         link_prev[p] = port[p].link_up;
       end
       for (int p = 1; p < NUM_PORTS; p++) begin
+        if (effects_due[p]) queue_effects(p);
+      end
+      for (int p = 1; p < NUM_PORTS; p++) begin
         bit live = port_live(p);
         bit in_reset = port[p].in_reset;
         if (live != live_prev[p]) begin
@@ -1030,18 +1045,21 @@ package tb_tls_model_pkg;
           if (s != 0) log_error(s, E_UR, t);
           else begin
             bit any = 0;
+            bit collecting = ack_pending;
             for (int p = 1; p < NUM_PORTS; p++) begin
               if (port_live(p)) begin
                 void'(expect_tlp(t.copy(), p, 0, t, 0));
                 if (code == CODE_PME_TURN_OFF) begin
                   ack_owed[p] = 1;
+                  owed_since_reset[p] = 1;
                   any = 1;
                 end
               end
             end
+            // with no port owing, an outstanding collection answers this one as well
             if (code == CODE_PME_TURN_OFF) begin
               ack_pending = 1;
-              if (!any) send_ack(GEN_SRC);
+              if (!any && !collecting) send_ack(GEN_SRC);
             end
           end
         end
@@ -1088,11 +1106,57 @@ package tb_tls_model_pkg;
 
     function void send_ack(int unsigned s);
       tb_tlp m = make_msg(ROUTE_GATHER, CODE_PME_TO_ACK, up_id());
+      bit merged = ack_unsent();
       tb_expect e;
       ack_pending = 0;
       e = expect_tlp(m, 0, s, null, s != GEN_SRC);
       e.after = ack_after;
+      e.optional = merged;
       ack_after.delete();
+    endfunction
+
+    // A collection that completes before the previous PME_TO_Ack has left may be answered by it.
+    // Whether it is depends on cycle timing, so the tests that need one count it themselves.
+    function bit ack_unsent();
+      foreach (pend[0][i]) begin
+        tb_tlp t = pend[0][i].tlp;
+        if (!pend[0][i].optional && t.is_msg() && t.msg_route() == ROUTE_GATHER &&
+            t.msg_code() == CODE_PME_TO_ACK)
+          return 1;
+      end
+      return 0;
+    endfunction
+
+    // The posted TLPs of port p still due at port 0 go ahead of its reset effects
+    function void note_effects(int unsigned p);
+      effects_after[p].delete();
+      foreach (pend[0][i])
+      if (pend[0][i].src == p && pend[0][i].cls == TB_P && !pend[0][i].behind_only &&
+          !pend[0][i].optional)
+        effects_after[p].push_back(pend[0][i]);
+    endfunction
+
+    // The last reset's effects have reached port 0 once every TLP queued ahead of them has left
+    function bit effects_applied(int unsigned p);
+      foreach (effects_after[p][k]) begin
+        foreach (pend[0][i]) if (pend[0][i] == effects_after[p][k] && !pend[0][i].optional) return 0;
+      end
+      return 1;
+    endfunction
+
+    // Effects held back by those of the previous reset are queued once the previous ones have
+    // been applied. The switch needs a few cycles to free the previous marker, so the port
+    // counts as live only 8 cycles later, and TLPs routed to it around then may meet either.
+    function void queue_effects(int unsigned p);
+      if (effects_free[p] == 0) begin
+        if (!effects_applied(p)) return;
+        effects_free[p] = cycle;
+        live_change[p]  = cycle;
+      end
+      if (cycle < effects_free[p] + 8) return;
+      effects_due[p]  = 0;
+      effects_free[p] = 0;
+      note_effects(p);
     endfunction
 
     // Upstream virtual wires, OR over ports with the swizzle of the interrupts section
@@ -1147,8 +1211,17 @@ package tb_tls_model_pkg;
           u.reset_answer = p;
         end
       end
-      pend[p] = keep;
+      pend[p]   = keep;
       locked[p] = 0;
+
+      // a reset before the previous effects were applied adds effects only for a new debt
+      if (effects_due[p] || !effects_applied(p)) begin
+        if (!owed_since_reset[p]) return;
+        effects_due[p] = 1;
+      end else begin
+        note_effects(p);
+      end
+      owed_since_reset[p] = 0;
       for (int x = 0; x < 4; x++) intx_port[p][x] = 0;
       update_intx(p);
       if (ack_owed[p]) begin

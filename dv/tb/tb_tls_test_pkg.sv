@@ -1308,6 +1308,7 @@ package tb_tls_test_pkg;
 
     `include "tb_tls_tests_errors.svh"
     `include "tb_tls_tests_core.svh"
+    `include "tb_tls_tests_pme.svh"
 
     task run();
       wait_cycles(3);
@@ -1317,6 +1318,9 @@ package tb_tls_test_pkg;
         "intx_pulse", "intx_reset", "err_merge", "intx_burst":
         model.port[0].set_partner_credits(4, 64, 4, 4, 8, 128);
         "reset_np", "ct_err": core_pre_reset();
+        "pme_double_reset", "pme_reset_window", "pme_reset_race", "pme_dead_merge",
+            "pme_held_reset", "pme_malformed", "pme_ack_merge":
+        model.port[0].set_partner_credits(4, 64, 4, 4, 8, 128);
         "order_np": begin
           model.port[0].set_partner_credits(8, 64, 2, 2, 8, 64);
           model.port[1].set_partner_credits(8, 64, 2, 2, 8, 64);
@@ -1381,6 +1385,13 @@ package tb_tls_test_pkg;
         "ct_err": test_ct_err();
         "upstream_rate": test_upstream_rate();
         "credit_rtt": test_credit_rtt();
+        "pme_double_reset": test_pme_double_reset();
+        "pme_reset_window": test_pme_reset_window();
+        "pme_reset_race": test_pme_reset_race();
+        "pme_dead_merge": test_pme_dead_merge();
+        "pme_held_reset": test_pme_held_reset();
+        "pme_malformed": test_pme_malformed();
+        "pme_ack_merge": test_pme_ack_merge();
         default: $fatal(1, "no test named %s", test_name);
       endcase
       finish_test();
