@@ -43,11 +43,12 @@ in anything else (a log, a completion or a drop), the test is ambiguous and
 stops, so tests keep such TLPs out of the window.
 
 A downstream port is live in the model while its link is up, it is not in
-reset and its last reset's effects are queued. A reset that needs effects of
-its own while the previous ones still wait behind the port's writes to port 0
-has them queued, in the model, 8 cycles after the last of those writes has
-left port 0. TLPs that reach the port within 16 cycles of that point may be
-forwarded or ended at ingress.
+reset and its last reset's effects are queued. A port has one buffer entry
+for its reset effects, so a reset whose predecessor's effects still wait
+behind the port's writes to port 0 has its own queued once those have been
+applied. The model takes that as 8 cycles after the last of those writes has
+left port 0, and TLPs that reach the port within 16 cycles of that point may
+be forwarded or ended at ingress.
 
 Every test runs these checks:
 

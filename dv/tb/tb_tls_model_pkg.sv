@@ -476,7 +476,6 @@ package tb_tls_model_pkg;
     tb_expect effects_after[MAX_PORTS][$];  // posted TLPs to port 0 ahead of the last effects
     bit effects_due[MAX_PORTS];  // a reset's effects wait for those of the previous reset
     longint unsigned effects_free[MAX_PORTS];  // cycle the previous effects were seen applied
-    bit owed_since_reset[MAX_PORTS];  // began to owe a PME_TO_Ack after its last reset began
     int unsigned drops[tb_err_e];
     longint unsigned matched;
     longint unsigned generated;
@@ -522,7 +521,6 @@ package tb_tls_model_pkg;
         ack_owed[p] = 0;
         effects_due[p] = 0;
         effects_free[p] = 0;
-        owed_since_reset[p] = 0;
         live_prev[p] = 0;
         live_change[p] = 0;
         link_prev[p] = 0;
@@ -583,7 +581,6 @@ package tb_tls_model_pkg;
         ack_owed[p] = 0;
         effects_after[p].delete();
         effects_due[p] = 0;
-        owed_since_reset[p] = 0;
         link_prev[p] = 0;
         msi_cond[p] = 0;
         locked[p] = 0;
@@ -1051,7 +1048,6 @@ package tb_tls_model_pkg;
                 void'(expect_tlp(t.copy(), p, 0, t, 0));
                 if (code == CODE_PME_TURN_OFF) begin
                   ack_owed[p] = 1;
-                  owed_since_reset[p] = 1;
                   any = 1;
                 end
               end
@@ -1145,8 +1141,9 @@ package tb_tls_model_pkg;
     endfunction
 
     // Effects held back by those of the previous reset are queued once the previous ones have
-    // been applied. The switch needs a few cycles to free the previous marker, so the port
-    // counts as live only 8 cycles later, and TLPs routed to it around then may meet either.
+    // been applied and their entry is free again. The switch needs a few cycles for that, so
+    // the port counts as live only 8 cycles later, and TLPs routed to it around then may meet
+    // either state.
     function void queue_effects(int unsigned p);
       if (effects_free[p] == 0) begin
         if (!effects_applied(p)) return;
@@ -1214,14 +1211,11 @@ package tb_tls_model_pkg;
       pend[p]   = keep;
       locked[p] = 0;
 
-      // a reset before the previous effects were applied adds effects only for a new debt
-      if (effects_due[p] || !effects_applied(p)) begin
-        if (!owed_since_reset[p]) return;
-        effects_due[p] = 1;
-      end else begin
-        note_effects(p);
-      end
-      owed_since_reset[p] = 0;
+      // A reset before the previous effects were queued adds none. The port has one entry for
+      // its reset effects, so while the previous ones wait at port 0 the new ones wait too.
+      if (effects_due[p]) return;
+      if (effects_applied(p)) note_effects(p);
+      else effects_due[p] = 1;
       for (int x = 0; x < 4; x++) intx_port[p][x] = 0;
       update_intx(p);
       if (ack_owed[p]) begin
