@@ -148,7 +148,8 @@ pme_double_reset      a port resets while its writes wait at port 0 for posted
 pme_reset_window      the case above, then a second PME_Turn_Off, a root
                       write and read and a peer write routed to the port
                       while its second reset's effects wait: no copy, the
-                      TLPs ended at ingress, one PME_TO_Ack for both rounds
+                      TLPs ended at ingress, one PME_TO_Ack for both rounds;
+                      also with no PME_Turn_Off between the resets
 pme_reset_race        the only live port's reset condition (link down or
                       Secondary Bus Reset) from 20 cycles before to 10 cycles
                       after PME_Turn_Off arrives: one PME_TO_Ack every time

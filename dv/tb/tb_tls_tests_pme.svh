@@ -206,7 +206,8 @@
 
     // TRAFFIC BETWEEN A RESET AND ITS EFFECTS
     // After the second reset of the case above ends, its effects wait for those of the first.
-    // A PME_Turn_Off and TLPs routed to the port meanwhile find it not live.
+    // A PME_Turn_Off and TLPs routed to the port meanwhile find it not live. In the last two
+    // passes no PME_Turn_Off comes between the resets, so the port owes nothing.
     task test_pme_reset_window();
       int unsigned p = 1;
       int unsigned q = 2;
@@ -214,9 +215,10 @@
       enumerate();
       settle();
       bridge_rd(p, 15, control);
-      for (int k = 0; k < 4; k++) begin
+      for (int k = 0; k < 6; k++) begin
         bit first_sbr = k[0];
         bit second_sbr = k[1];
+        bit owing = (k < 4);
         int unsigned acks = msg_count(CODE_PME_TO_ACK);
         int unsigned tag;
         int unsigned waited = 0;
@@ -232,7 +234,7 @@
           @(tick);
         end
         wait_cycles(20);
-        pme_turn_off();
+        if (owing) pme_turn_off();
         wait_cycles(20);
         pme_reset_start(p, second_sbr, control);
         wait_cycles(30);
@@ -258,7 +260,7 @@
 
         pme_release_up();
         expect_status(root.req, tag, STATUS_UR, "read routed to a port that is not live");
-        pme_expect_exactly(acks + 1, 0, p, "pme_reset_window");
+        pme_expect_exactly(acks + 1, 0, owing ? p : 0, "pme_reset_window");
         pme_collect_tags();
         drain();
         env.ep[p].ack_turn_off = 1;
