@@ -190,3 +190,10 @@ with OpenROAD-flow-scripts (`FLOW_HOME`).
   and the regression took 12 minutes and the cocotb test about 3 more, and
   the 30 mutants, each a testbench build of its own with a warm compiler
   cache, 13 more, about 29 minutes in all.
+* Three PME_TO_Ack collection tests fail in both builds. A port that resets
+  twice while its first reset still waits behind its writes at port 0 gets
+  no PME_TO_Ack for a PME_Turn_Off it owed between the resets
+  (`pme_double_reset`), and it counts as live again before the second
+  reset's effects are queued (`pme_reset_window`). A PME_Turn_Off that finds
+  no live port while a collection is outstanding is answered at once, ahead
+  of the owing port's PM_PME (`pme_dead_merge`).
