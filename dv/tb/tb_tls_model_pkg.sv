@@ -1208,7 +1208,7 @@ package tb_tls_model_pkg;
           u.reset_answer = p;
         end
       end
-      pend[p]   = keep;
+      pend[p] = keep;
       locked[p] = 0;
 
       // A reset before the previous effects were queued adds none. The port has one entry for
