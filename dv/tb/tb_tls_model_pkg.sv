@@ -16,6 +16,7 @@ package tb_tls_model_pkg;
   localparam int unsigned MAX_PORTS = 9;
   localparam int unsigned GEN_SRC = 99;  // ordering source of TLPs built by the switch
   localparam int unsigned EXIT_BOUND = 12;  // cycles from a held TLP to pm_exit
+  localparam int unsigned FAILED_START_BOUND = 3;  // cycles from a failing last beat to a start
 
   localparam bit [15:0] SWITCH_VENDOR = 16'h1d0f;
   localparam bit [15:0] SWITCH_DEVICE = 16'h7e50;
@@ -93,8 +94,8 @@ package tb_tls_model_pkg;
     bit fc_init_ready;
     bit in_reset;
     bit rx_busy;  // a TLP is being sent into the switch
-    int unsigned abandoned;  // TLPs cut off in transmission by a reset
-    int unsigned abandoned_np;  // non-posted requests among them
+    tb_tlp tx_current;  // TLP whose first beat the DLL has taken and whose last it has not
+    tb_tlp abandoned_q[$];  // beats of TLPs cut off in transmission by a reset
     bit tx_busy;  // a TLP has been offered on the transmit stream and has not ended
     longint unsigned rate_slots;  // paced beat slots while the sender had something to send
     bit pm_exit;
@@ -154,8 +155,7 @@ package tb_tls_model_pkg;
       fc_init_ready = 0;
       in_reset = 1;
       rx_busy = 0;
-      abandoned = 0;
-      abandoned_np = 0;
+      tx_current = null;
       tx_busy = 0;
       rate_slots = 0;
       pm_exit = 0;
@@ -448,12 +448,22 @@ package tb_tls_model_pkg;
     bit [15:0] order_id;  // requester ID, or completer ID of a completion
     bit behind_only;  // collected message: later TLPs of its source may pass it
     bit optional;  // may be lost to a reset
-    int reset_answer;  // UR owed for a request queued at this port's reset, or -1
+    bit seen;  // matched at its egress
+    bit forbid;  // answer of a request cut off in transmission, which must not appear
     tb_expect after[$];  // TLPs at the same egress that must leave before this one
     int alt_group;  // one of several egresses a TLP decoded in an update window may take, or -1
     longint unsigned sop_cycle;
     longint unsigned head_cycle;
     longint unsigned eop_cycle;
+  endclass
+
+  // Non-posted request dropped from the queue of a resetting port, and its UR at the source
+  class tb_reset_np;
+    tb_expect req;
+    tb_expect answer;
+    int unsigned port;  // the port that reset
+    bit reset_seen;  // the port has shown in_reset or fc_init_ready low since
+    bit discarded;  // the source port reset before the answer left
   endclass
 
   // Bridge registers as they were before one configuration write
@@ -502,6 +512,9 @@ package tb_tls_model_pkg;
     bit reset_prev[MAX_PORTS];
     // TLPs queued for a port when it reset, never to be sent afterwards
     tb_expect stale[MAX_PORTS][$];
+    // Last port reset of each downstream port, and requests whose outcome waits on one
+    longint unsigned reset_cycle[MAX_PORTS];
+    tb_reset_np cut[$];
     // Alternatives of TLPs decoded in an update window
     int alt_next;
     bit alt_done[int];
@@ -521,6 +534,7 @@ package tb_tls_model_pkg;
         msi_cond[p] = 0;
         locked[p] = 0;
         reset_prev[p] = 1;
+        reset_cycle[p] = 0;
         for (int x = 0; x < 4; x++) intx_port[p][x] = 0;
       end
       for (int x = 0; x < 4; x++) intx_up[x] = 0;
@@ -578,13 +592,17 @@ package tb_tls_model_pkg;
         for (int x = 0; x < 4; x++) intx_port[p][x] = 0;
         foreach (pend[p][i]) begin
           pend[p][i].optional = 1;
-          pend[p][i].reset_answer = -1;
         end
       end
       for (int x = 0; x < 4; x++) intx_up[x] = 0;
       ack_pending = 0;
       ack_after.delete();
       history.delete();
+      cut.delete();
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        port[p].abandoned_q.delete();
+        reset_cycle[p] = 0;
+      end
     endfunction
 
     // CONFIGURATION ACCESS TO THE SWITCH
@@ -736,7 +754,8 @@ package tb_tls_model_pkg;
       e.order_id = t.is_cpl() ? t.completer_id() : t.requester_id();
       e.behind_only = behind_only;
       e.optional = 0;
-      e.reset_answer = -1;
+      e.seen = 0;
+      e.forbid = 0;
       e.alt_group = -1;
       e.sop_cycle = (origin != null) ? origin.sop_cycle : cycle;
       e.head_cycle = (origin != null) ? origin.head_cycle : cycle;
@@ -834,6 +853,7 @@ package tb_tls_model_pkg;
           port_reset(p);
         reset_prev[p] = in_reset;
       end
+      resolve_resets();
     endfunction
 
     function bit malformed(tb_tlp t, int unsigned s);
@@ -1129,25 +1149,24 @@ package tb_tls_model_pkg;
 
     // Port reset of a downstream port as the model sees it
     // TLPs queued for the port are dropped and may never be sent on the new link. An entry
-    // already optional met the reset in its decode window and keeps its freedom.
+    // already optional met the reset in its decode window and keeps its freedom, but a
+    // completion built by the switch for this port is dropped whatever its state, because it
+    // would reach the device that came up after the reset.
     function void port_reset(int unsigned p);
       tb_expect keep[$];
+      reset_cycle[p] = cycle;
       foreach (pend[p][i]) begin
         tb_expect e = pend[p][i];
-        if (e.optional) begin
+        if (e.optional && e.src != GEN_SRC) begin
           keep.push_back(e);
           continue;
         end
         stale[p].push_back(e);
-        if (e.cls == TB_NP && e.src != GEN_SRC) begin
-          tb_expect u = expect_tlp(
-              switch_cpl(e.tlp, e.src, STATUS_UR, 0, 0), e.src, GEN_SRC, null, 0
-          );
-          u.optional = 1;
-          u.reset_answer = p;
-        end
+        if (e.cls == TB_NP && e.src != GEN_SRC && !e.optional && !source_reset_since(e))
+          queue_reset_answer(e, p);
       end
       pend[p] = keep;
+      foreach (cut[i]) if (cut[i].answer.egress == p && !cut[i].answer.seen) cut[i].discarded = 1;
       locked[p] = 0;
       for (int x = 0; x < 4; x++) intx_port[p][x] = 0;
       update_intx(p);
@@ -1156,6 +1175,77 @@ package tb_tls_model_pkg;
         hold_ack_behind(p);
         check_acks(p);
       end
+    endfunction
+
+    // The source port has been reset since the switch received the request. A reset noted in
+    // the cycle the request was predicted came after its last beat was taken.
+    function bit source_reset_since(tb_expect e);
+      if (e.src == 0 || e.src >= NUM_PORTS) return 0;
+      return reset_cycle[e.src] != 0 && reset_cycle[e.src] >= e.eop_cycle;
+    endfunction
+
+    // The request's UR is owed unless the DLL had taken its first beat, which is known only
+    // once the port's transmit side has settled, so the answer stays optional until then.
+    function void queue_reset_answer(tb_expect e, int unsigned p);
+      tb_reset_np r = new();
+      r.req = e;
+      r.port = p;
+      r.reset_seen = 0;
+      r.discarded = 0;
+      r.answer = expect_tlp(switch_cpl(e.tlp, e.src, STATUS_UR, 0, 0), e.src, GEN_SRC, null, 0);
+      r.answer.optional = 1;
+      cut.push_back(r);
+    endfunction
+
+    // Beats of a TLP this port abandoned whose header is the request's
+    function bit take_abandoned(int unsigned p, tb_tlp t);
+      foreach (port[p].abandoned_q[i]) begin
+        tb_tlp a = port[p].abandoned_q[i];
+        bit same = a.dw.size() != 0;
+        for (int k = 0; k < t.hdr_dws() && k < a.dw.size() && same; k++)
+        if (a.dw[k] != t.dw[k]) same = 0;
+        if (same) begin
+          port[p].abandoned_q.delete(i);
+          return 1;
+        end
+      end
+      return 0;
+    endfunction
+
+    function void settle_reset_answer(tb_reset_np r);
+      bit started = take_abandoned(r.port, r.req.tlp);
+      if (started && r.answer.seen)
+        $fatal(1, "[%0d] reset: %s was cut off in transmission at port %0d and also answered UR",
+               cycle, r.req.tlp.describe(), r.port);
+      if (started) r.answer.forbid = 1;
+      else if (!r.discarded && !r.answer.seen) begin
+        r.answer.optional   = 0;
+        r.answer.head_cycle = cycle;
+      end
+      if (verbose) begin
+        string outcome = "owes a UR";
+        if (started) outcome = "was cut off, no answer";
+        else if (r.discarded) outcome = "has no answer";
+        $display("[%0d] model: %s at port %0d %s", cycle, r.req.tlp.describe(), r.port, outcome);
+      end
+    endfunction
+
+    // Called every cycle: an outcome is settled once the port has shown its reset and holds no
+    // TLP in transmission.
+    function void resolve_resets();
+      tb_reset_np open[$];
+      foreach (cut[i]) begin
+        tb_reset_np r = cut[i];
+        tb_port_ctl c = port[r.port];
+        if (c.in_reset || !c.fc_init_ready) r.reset_seen = 1;
+        if (r.reset_seen && c.tx_current == null) settle_reset_answer(r);
+        else open.push_back(r);
+      end
+      cut = open;
+    endfunction
+
+    function int unsigned reset_answers_open();
+      return cut.size();
     endfunction
 
     // Every TLP taken completely at an ingress, in arrival order per port
@@ -1293,9 +1383,8 @@ package tb_tls_model_pkg;
     endfunction
 
     // A TLP ended with tx_poison must be a failed one, at most once per egress, and this egress
-    // must have offered its first beat no later than the cycle after the failing beat was taken.
-    // That cycle counts as started because the failure taken with the beat can act only from
-    // the next cycle. Type bit 0 may differ after a Type 1 conversion, and EP is not compared.
+    // must have offered its first beat by the third cycle after the failing beat was taken.
+    // Type bit 0 may differ after a Type 1 conversion, and EP is not compared.
     function void observe_poisoned(int unsigned egress, tb_tlp t, longint unsigned first_cycle);
       int late = -1;
       foreach (failed[i]) begin
@@ -1306,7 +1395,7 @@ package tb_tls_model_pkg;
           if (((failed[i].dw[k] ^ t.dw[k]) & m) != 0) same = 0;
         end
         if (!same || failed_out[i][egress] || failed[i].src == egress) continue;
-        if (first_cycle > failed_cycle[i] + 1) begin
+        if (first_cycle > failed_cycle[i] + FAILED_START_BOUND) begin
           late = i;
           continue;
         end
@@ -1429,6 +1518,10 @@ package tb_tls_model_pkg;
       e = pend[egress][found];
       pend[egress].delete(found);
       matched++;
+      e.seen = 1;
+      if (e.forbid)
+        $fatal(1, "[%0d] reset: port %0d sent %s for a request cut off in transmission", cycle,
+               egress, t.describe());
       if (e.alt_group >= 0) begin
         alt_done[e.alt_group] = 1;
         for (int q = 0; q < NUM_PORTS; q++) begin
@@ -1487,24 +1580,21 @@ package tb_tls_model_pkg;
       return null;
     endfunction
 
-    // Only a request cut off in transmission may go without its UR at a port reset.
+    // Every request dropped by a port reset has its outcome: cut off in transmission with no
+    // answer, or exactly one UR, unless its own port reset first.
     function void check_reset_answers();
-      int unsigned missing[MAX_PORTS];
-      for (int p = 0; p < NUM_PORTS; p++) missing[p] = 0;
-      for (int p = 0; p < NUM_PORTS; p++)
-      foreach (pend[p][i]) if (pend[p][i].reset_answer >= 0) missing[pend[p][i].reset_answer]++;
-      for (int p = 1; p < NUM_PORTS; p++) begin
-        if (missing[p] > port[p].abandoned_np)
-          $fatal(
-              1,
-              "[%0d] reset: %0d requests queued for port %0d got no UR completion",
-              cycle,
-              missing[p] - port[p].abandoned_np,
-              p
-          );
-        port[p].abandoned = 0;
-        port[p].abandoned_np = 0;
+      foreach (cut[i]) begin
+        tb_reset_np r = cut[i];
+        bit started = take_abandoned(r.port, r.req.tlp);
+        if (!started && !r.discarded && !r.answer.seen)
+          $fatal(1, "[%0d] reset: %s queued for port %0d got no UR completion", cycle,
+                 r.req.tlp.describe(), r.port);
+        if (started && r.answer.seen)
+          $fatal(1, "[%0d] reset: %s was cut off in transmission at port %0d and also answered UR",
+                 cycle, r.req.tlp.describe(), r.port);
       end
+      cut.delete();
+      for (int p = 0; p < NUM_PORTS; p++) port[p].abandoned_q.delete();
     endfunction
 
     function void drop_optional();

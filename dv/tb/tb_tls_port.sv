@@ -283,6 +283,7 @@ module tb_tls_port
       tx_ready <= 1'b0;
       tx_tlp  = null;
       tx_in   = 0;
+      if (ctl != null) ctl.tx_current = null;
       tx_hold = 0;
       tx_rate_acc = 0;
     end else if (ctl != null) begin
@@ -337,8 +338,8 @@ module tb_tls_port
 
       // a TLP in flight is abandoned by a reset of the port
       if (tx_in && (port_in_reset() || !fc_init_ready) && !tx_valid) begin
-        ctl.abandoned++;
-        if (tx_tlp.cls() == TB_NP) ctl.abandoned_np++;
+        ctl.abandoned_q.push_back(tx_tlp);
+        ctl.tx_current = null;
         tx_in = 0;
         tx_tlp = null;
         tx_offered = 0;
@@ -356,7 +357,9 @@ module tb_tls_port
         end
         for (int i = 0; i < 8; i++) if (i < tx_dw_count) tx_tlp.dw.push_back(tx_data[32*i+:32]);
         if (tx_sop) partner_consume(tx_tlp);
+        ctl.tx_current = tx_tlp;
         if (tx_eop) begin
+          ctl.tx_current = null;
           tx_in = 0;
           tx_offered = 0;
           if (tx_poison) begin
