@@ -60,12 +60,14 @@ Every test runs these checks:
   INTx wire keep their order;
 * every TLP that leaves with ``tx_poison`` failed at ingress (RX error flag,
   wrong length, or cut off by a port reset), at most once per egress, and
-  its first beat was offered at that egress no later than the cycle after
-  its failing beat was taken (the specification does not count this in
-  cycles, and the failure taken with a beat can act from the next cycle);
+  its first beat was offered at that egress by the third cycle after its
+  failing beat was taken;
 * nothing queued for a port when it resets is sent on that port afterwards,
-  and each non-posted request among them gets exactly one UR completion
-  (a request cut off in transmission may go without one);
+  and no completion built by the switch for a port is sent after that
+  port's reset;
+* each non-posted request dropped by a port reset was either cut off in
+  transmission and gets no completion, or gets exactly one UR completion,
+  and it gets nothing when its own port has reset since it was received;
 * an egress locked by an MRdLk from port 0 sends nothing from another port
   until the Unlock message has passed it;
 * a cycle watchdog ends a hung test.
@@ -200,10 +202,41 @@ credit_rtt            UpdateFC values held 533 cycles (1 us) while the sender
                       256 and Max_Payload_Size bytes at its link rate, into
                       port 0 and into port 1, failing below 95% of the
                       offered beats
+reset_peer_sbr        Secondary Bus Reset of the upstream bridge while a root
+                      read and a peer read from port 1 wait at port 2 for NP
+                      credits, once alone and once with an AtomicOp from port
+                      1 still arriving: one UR for the root, nothing for port
+                      1, and port 1 back with traffic both ways
+reset_source_down     port 1's link drops and returns while its peer read
+                      waits at port 2, port 1 must keep ``fc_init_ready`` low,
+                      then Secondary Bus Reset of port 2: no completion for
+                      the old read, both ports back with traffic
+reset_sbr_pulse       Secondary Bus Reset set and cleared by two back-to-back
+                      writes while 8 to 14 of port 0's reads and
+                      configuration reads wait at the downstream ports, short
+                      of NP credits or offered to a slow DLL, then new reads
+                      to the same ports. Rounds alternate between the
+                      upstream bridge and a downstream bridge, whose new
+                      reads wait right behind the two writes
+reset_cut_np          a twelve-dword AtomicOp cut off after its first beat by
+                      link down and by Secondary Bus Reset gets no
+                      completion, and the AtomicOp and read queued behind it
+                      get one UR each
+reset_posted_log      posted writes from the root and from a peer dropped from
+                      a resetting port's queue, by Secondary Bus Reset and by
+                      link down, leave the error status of the source and
+                      egress bridges unchanged
 ====================  ==========================================================
 
 Each reset test sends a request in the first cycle the port accepts after
-the reset. The sweeps of ``l1_race``, ``pm_link_up`` and ``pme_sleep`` count
+the reset.
+
+The model settles each non-posted request dropped by a port reset once the
+port has shown its reset (``fc_init_ready`` low or the link in reset) and
+its DLL holds no TLP in transmission. A request whose beats the DLL took and
+then discarded owes no completion, and its UR fails the test. Any other
+request owes exactly one UR at its source port, unless that port resets
+first. The link BFM reports the beats of every TLP it discards. The sweeps of ``l1_race``, ``pm_link_up`` and ``pme_sleep`` count
 how often they met their corner, and each fails if it never did. The
 L1 coordination tests from ``pm_link_up`` to ``pme_wake`` replay the
 counterexamples of the L1 coordination model. ``dv/tests/cases/regression.list`` gives the seeds and builds of

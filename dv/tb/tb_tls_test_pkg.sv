@@ -98,6 +98,7 @@ package tb_tls_test_pkg;
     function bit all_idle();
       if (root.req.outstanding() != 0) return 0;
       if (env.arrived.size() != 0 || env.departed.size() != 0) return 0;
+      if (model.reset_answers_open() != 0) return 0;
       for (int p = 0; p < NUM_PORTS; p++) begin
         if (!model.port[p].idle()) return 0;
         if (model.pending_count(p, 0) != 0) return 0;
@@ -1308,6 +1309,7 @@ package tb_tls_test_pkg;
 
     `include "tb_tls_tests_errors.svh"
     `include "tb_tls_tests_core.svh"
+    `include "tb_tls_tests_reset.svh"
 
     task run();
       wait_cycles(3);
@@ -1317,6 +1319,8 @@ package tb_tls_test_pkg;
         "intx_pulse", "intx_reset", "err_merge", "intx_burst":
         model.port[0].set_partner_credits(4, 64, 4, 4, 8, 128);
         "reset_np", "ct_err": core_pre_reset();
+        "reset_peer_sbr", "reset_source_down", "reset_sbr_pulse", "reset_posted_log":
+        reset_outcome_pre_reset();
         "order_np": begin
           model.port[0].set_partner_credits(8, 64, 2, 2, 8, 64);
           model.port[1].set_partner_credits(8, 64, 2, 2, 8, 64);
@@ -1381,6 +1385,11 @@ package tb_tls_test_pkg;
         "ct_err": test_ct_err();
         "upstream_rate": test_upstream_rate();
         "credit_rtt": test_credit_rtt();
+        "reset_peer_sbr": test_reset_peer_sbr();
+        "reset_source_down": test_reset_source_down();
+        "reset_sbr_pulse": test_reset_sbr_pulse();
+        "reset_cut_np": test_reset_cut_np();
+        "reset_posted_log": test_reset_posted_log();
         default: $fatal(1, "no test named %s", test_name);
       endcase
       finish_test();

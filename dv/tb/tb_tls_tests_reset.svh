@@ -1,0 +1,479 @@
+    // PORT RESET OUTCOME TESTS
+    // Requests held in a port's queue when that port, its source port or both reset. The model
+    // settles each dropped request as cut off in transmission (no answer) or owed exactly one UR,
+    // and owes nothing when the source port itself reset since the request was received.
+
+    localparam bit [31:0] SBR_MASK = 32'h0040_0000;
+
+    // Partner credits chosen before the links train
+    function void reset_outcome_pre_reset();
+      case (test_name)
+        "reset_peer_sbr", "reset_source_down":
+        model.port[2].set_partner_credits(16, 256, 1, 8, 16, 256);
+        "reset_sbr_pulse": begin
+          for (int p = 1; p < NUM_PORTS; p++)
+          model.port[p].set_partner_credits(16, 256, rand_range(1, 2), 8, 16, 256);
+        end
+        "reset_posted_log":
+        model.port[1].set_partner_credits(2, 2 * MPS_BYTES / 16, 8, 8, 16, 256);
+        default: ;
+      endcase
+    endfunction
+
+    // COMMON STEPS
+    // Forget each port's agents in the first cycle it shows its reset, which may last a cycle
+    task catch_resets(bit [MAX_PORTS-1:0] ports, int unsigned limit = 4000);
+      bit [MAX_PORTS-1:0] left = ports;
+      int unsigned waited = 0;
+      forever begin
+        for (int p = 1; p < NUM_PORTS; p++) begin
+          if (left[p] && (model.port[p].in_reset || !model.port[p].fc_init_ready)) begin
+            forget_port(p);
+            left[p] = 0;
+          end
+        end
+        if (left == 0) break;
+        if (waited++ > limit)
+          $fatal(1, "[%0d] reset: ports %b never showed a reset", cycle, left);
+        @(tick);
+      end
+    endtask
+
+    // Wait until every dropped request has its outcome and every TLP still due has left
+    task wait_outcomes(int unsigned limit = 20000);
+      int unsigned waited = 0;
+      forever begin
+        bit busy = model.reset_answers_open() != 0;
+        for (int p = 0; p < NUM_PORTS; p++) begin
+          if (model.pending_count(p, 0) != 0) busy = 1;
+          if (model.port[p].send_q.size() != 0 || model.port[p].rx_busy) busy = 1;
+        end
+        if (!busy) break;
+        if (waited++ > limit) begin
+          model.report_lost();
+          $fatal(1, "[%0d] reset: outcomes of the dropped requests never settled", cycle);
+        end
+        @(tick);
+      end
+    endtask
+
+    task wait_ports_ready(bit [MAX_PORTS-1:0] ports, string what, int unsigned limit = 4000);
+      int unsigned waited = 0;
+      forever begin
+        bit [MAX_PORTS-1:0] late = '0;
+        for (int p = 1; p < NUM_PORTS; p++) if (ports[p] && !port_ready(p)) late[p] = 1;
+        if (late == 0) break;
+        if (waited++ > limit) begin
+          for (int p = 1; p < NUM_PORTS; p++)
+          if (late[p])
+            $display("  port %0d: link up %0d, in reset %0d, fc_init_ready %0d, InitFC values %0d",
+                     p, model.port[p].link_up, model.port[p].in_reset,
+                     model.port[p].fc_init_ready, model.port[p].sw_values_seen);
+          $fatal(1, "[%0d] %s: ports %b never came back after their reset", cycle, what, late);
+        end
+        @(tick);
+      end
+    endtask
+
+    // A write from the endpoint offered during the reset, taken in the first cycle it can be
+    task eager_write(int unsigned p);
+      mem_write(p, 16'h0000, HOST_LOW + 64'h1_0000 * p + 64'h40, 16);
+      model.port[p].eager = 1;
+    endtask
+
+    // Secondary Bus Reset of one bridge, set until every port it resets has shown the reset
+    task sbr_reset(int unsigned b, bit [MAX_PORTS-1:0] ports);
+      bit [31:0] control;
+      bridge_rd(b, 15, control);
+      fork
+        catch_resets(ports);
+        bridge_wr(b, 15, control | SBR_MASK);
+      join
+      for (int p = 1; p < NUM_PORTS; p++) if (ports[p]) eager_write(p);
+      wait_cycles(rand_range(4, 30));
+      bridge_wr(b, 15, control);
+    endtask
+
+    // AtomicOp CAS with 128-bit operands and a 64-bit address, twelve dwords
+    function tb_tlp make_cas(bit [63:0] addr, bit [15:0] rid, bit [9:0] tag_bits);
+      tb_tlp t = new();
+      t.dw.push_back(make_dw0(3'b011, 5'b01110, tag_bits, 8));
+      t.dw.push_back({rid, tag_bits[7:0], 4'hf, 4'hf});
+      t.dw.push_back(addr[63:32]);
+      t.dw.push_back({addr[31:5], 5'b00000});
+      for (int k = 0; k < 8; k++) t.dw.push_back(random_dw());
+      return t;
+    endfunction
+
+    // Take the partner's only non-posted credit at port p with a read that its endpoint answers
+    task plug_np_credit(int unsigned p);
+      model.port[p].np_hold = 1;
+      mem_read(0, root.req, bar0[p] + 64'h40, 16);
+      wait_cycles(20);
+    endtask
+
+    task wait_queued_np(int unsigned p, int unsigned count, string what);
+      int unsigned waited = 0;
+      while (queued_np(p) < count) begin
+        if (waited++ > 4000)
+          $fatal(1, "[%0d] %s: %0d of %0d requests queued for port %0d", cycle, what, queued_np(p
+                 ), count, p);
+        @(tick);
+      end
+      wait_cycles(40);
+    endtask
+
+    // Traffic both ways through a port after its reset, checked against the model
+    task traffic_after_reset(int unsigned p, int unsigned q);
+      tb_requester r = env.ep[p].req;
+      mem_write(0, ROOT_ID, bar0[p] + 64'h3000, rand_range(4, MPS_BYTES));
+      mem_read(0, root.req, bar0[p] + 64'h3000, 64);
+      mem_write(p, r.id, HOST_LOW + 64'h1_0000 * p + 64'h3000, rand_range(4, MPS_BYTES));
+      mem_read(p, r, HOST_LOW + 64'h1_0000 * p + 64'h3000, 64);
+      mem_read(p, r, bar2[q] + 64'h1_0000 * p + 64'h100, 32);
+      mem_read(q, env.ep[q].req, bar2[p] + 64'h1_0000 * q + 64'h100, 32);
+    endtask
+
+    // UPSTREAM SECONDARY BUS RESET WITH A PEER REQUEST WAITING
+    // A root read and a peer read from port 1 wait at port 2 for NP credits, once alone and once
+    // with an AtomicOp from port 1 to port 2 still arriving. The reset of port 1 drops the peer
+    // requests' answers, the root's read gets exactly one UR, and port 1 comes back.
+    task test_reset_peer_sbr();
+      tb_requester r = env.ep[1].req;
+      enumerate();
+      settle();
+      for (int round = 0; round < 2; round++) begin
+        longint unsigned root_failed = root.req.reads_failed;
+        longint unsigned peer_failed = r.reads_failed;
+        plug_np_credit(2);
+        mem_read(0, root.req, bar0[2] + 64'h100 * round, 64, 1, 0);
+        mem_read(1, r, bar2[2] + 64'h1_0000 + 64'h100 * round, 64, 1, 0);
+        wait_queued_np(2, 2, "reset_peer_sbr");
+        if (round == 1) begin
+          int unsigned tag;
+          longint unsigned taken = model.port[1].rx_taken;
+          get_tag(r, tag);
+          model.port[1].hold_beat = 2;
+          model.port[1].send(make_cas(bar2[2] + 64'h1_0000 + 64'h800, r.id, 10'(tag)));
+          for (int waited = 0; model.port[1].rx_taken < taken + 2; waited++) begin
+            if (waited > 4000)
+              $fatal(1, "reset_peer_sbr: port 1 never took the AtomicOp's first beats");
+            @(tick);
+          end
+          wait_cycles(20);
+        end
+
+        sbr_reset(0, downstream_ports());
+        model.port[1].hold_beat = 0;
+        model.port[2].np_hold = 0;
+        bring_back(downstream_ports());
+        wait_outcomes();
+        if (root.req.reads_failed != root_failed + 1 || root.req.reads.size() != 0)
+          $fatal(1, "reset_peer_sbr: the root's read got %0d UR completions, %0d reads open",
+                 root.req.reads_failed - root_failed, root.req.reads.size());
+        if (r.reads_failed != peer_failed)
+          $fatal(1, "reset_peer_sbr: port 1 got a completion for its request after its reset");
+        if (round == 0) $display("reset_peer_sbr: one UR for the root, none for port 1");
+        else $display("reset_peer_sbr: with an AtomicOp cut off at ingress, the same");
+        traffic_after_reset(1, 2);
+        drain();
+      end
+    endtask
+
+    // SOURCE PORT RESET BEFORE THE EGRESS RESET
+    // Port 1's peer read waits at port 2. Port 1's link drops and comes back, so the read is
+    // older than port 1's reset and port 1 may not take InitFC while it is held. Secondary Bus
+    // Reset of port 2 then drops it with no answer, and both ports come back.
+    task test_reset_source_down();
+      tb_requester r = env.ep[1].req;
+      longint unsigned peer_failed;
+      enumerate();
+      settle();
+      plug_np_credit(2);
+      peer_failed = r.reads_failed;
+      mem_read(1, r, bar2[2] + 64'h1_0000 + 64'h200, 64, 1, 0);
+      wait_queued_np(2, 1, "reset_source_down");
+
+      model.port[1].link_enable = 0;
+      catch_resets(1 << 1);
+      wait_cycles(30);
+      env.ep[1].reset();
+      eager_write(1);
+      model.port[1].link_enable = 1;
+      wait_cycles(400);
+      if (model.port[1].fc_init_ready)
+        $fatal(1, "reset_source_down: port 1 raised fc_init_ready while its read waits at port 2");
+
+      sbr_reset(2, 1 << 2);
+      env.ep[2].reset();
+      model.port[2].np_hold = 0;
+      wait_ports_ready((1 << 1) | (1 << 2), "reset_source_down");
+      wait_outcomes();
+      if (r.reads_failed != peer_failed)
+        $fatal(1, "reset_source_down: port 1 got a completion for its request after its reset");
+      enumerate();
+      settle();
+      traffic_after_reset(1, 2);
+      traffic_after_reset(2, 1);
+    endtask
+
+    // SECONDARY BUS RESET PULSE WITH PORT 0'S REQUESTS WAITING
+    // Up to 14 of port 0's requests wait at the downstream ports, some held by missing NP
+    // credits and some offered to a slow DLL, when two back-to-back writes set and clear
+    // Secondary Bus Reset. Port 0's other two NP credits carry the writes. Each request must be
+    // delivered once or answered by one UR, and new requests to the same ports must be
+    // delivered with their completions forwarded. The upstream bridge's pulse resets the
+    // downstream bridges, so its new requests follow the enumeration. A downstream bridge's
+    // pulse keeps its windows, so new reads wait right behind the writes for port 0's NP
+    // credits and reach the port as soon as it is back.
+    task sbr_pulse(int unsigned b, int unsigned followers);
+      bit [31:0] control;
+      int unsigned set_tag;
+      int unsigned clear_tag;
+      bit [15:0] target = (b == 0) ? up_target() : dn_target(b);
+      bridge_rd(b, 15, control);
+      get_tag(root.req, set_tag);
+      get_tag(root.req, clear_tag);
+      model.port[0].send(make_cfg(1, b != 0, target, 15, 4'hf, ROOT_ID, 10'(set_tag), byte_swap(
+                         control | SBR_MASK)));
+      model.port[0].send(make_cfg(1, b != 0, target, 15, 4'hf, ROOT_ID, 10'(clear_tag), byte_swap(
+                         control)));
+      for (int k = 0; k < followers; k++)
+      mem_read(0, root.req, bar0[b] + 64'h8_0000 + 64'h100 * k, rand_range(4, 256), 1, 0);
+      expect_status(root.req, set_tag, STATUS_SC, "Secondary Bus Reset set");
+      expect_status(root.req, clear_tag, STATUS_SC, "Secondary Bus Reset cleared");
+    endtask
+
+    function int unsigned offering(bit [MAX_PORTS-1:0] ports);
+      int unsigned n = 0;
+      for (int p = 1; p < NUM_PORTS; p++) if (ports[p] && model.port[p].tx_busy) n++;
+      return n;
+    endfunction
+
+    function int unsigned queued_np_all();
+      int unsigned n = 0;
+      for (int p = 1; p < NUM_PORTS; p++) n += queued_np(p);
+      return n;
+    endfunction
+
+    // Wait for the reads whose tags were not in use in the given set
+    task wait_new_reads(bit old_tags[int], int unsigned limit = 20000);
+      int unsigned waited = 0;
+      forever begin
+        bit open = 0;
+        foreach (root.req.reads[tag]) if (!old_tags.exists(tag)) open = 1;
+        if (!open) break;
+        if (waited++ > limit) $fatal(1, "[%0d] reset_sbr_pulse: new reads never completed", cycle);
+        @(tick);
+      end
+    endtask
+
+    task test_reset_sbr_pulse();
+      enumerate();
+      settle();
+      for (int round = 0; round < 6; round++) begin
+        int unsigned b = (round % 2 == 0) ? 0 : rand_range(1, NUM_DSP);
+        bit [MAX_PORTS-1:0] ports = (b == 0) ? downstream_ports() : MAX_PORTS'(1) << b;
+        int unsigned count = rand_range(8, 14);
+        longint unsigned failed = root.req.reads_failed;
+        longint unsigned done = root.req.reads_done;
+        bit old_tags[int];
+        for (int p = 1; p < NUM_PORTS; p++) begin
+          if (!ports[p]) continue;
+          model.port[p].np_hold = 1;
+          model.port[p].ready_pct = rand_range(5, 30);
+        end
+        for (int k = 0; k < count; k++) begin
+          int unsigned p = (b == 0) ? (k % NUM_DSP) + 1 : b;
+          if (k % 5 == 4) begin
+            int unsigned tag;
+            get_tag(root.req, tag);
+            model.port[0].send(make_cfg(0, 1, ep_target(p), 0, 4'hf, ROOT_ID, 10'(tag)));
+          end else begin
+            mem_read(0, root.req, bar0[p] + 64'h1000 * round + 64'h100 * k, rand_range(4, 256), 1,
+                     0);
+          end
+        end
+        wait_send_q_empty(0);
+        wait_cycles(rand_range(0, 80));
+        $display("reset_sbr_pulse: round %0d, bridge %0d, %0d requests sent, %0d queued, %0d %s",
+                 round, b, count, queued_np_all(), offering(ports), "ports offering one");
+
+        foreach (root.req.reads[tag]) old_tags[tag] = 1;
+        fork
+          catch_resets(ports);
+          sbr_pulse(b, (b == 0) ? 0 : rand_range(4, 8));
+        join
+        for (int p = 1; p < NUM_PORTS; p++) begin
+          if (!ports[p]) continue;
+          model.port[p].np_hold = 0;
+          model.port[p].ready_pct = 100;
+          env.ep[p].reset();
+        end
+        eager_write((b == 0) ? 1 : b);
+        if (b == 0) begin
+          bring_back(ports);
+        end else begin
+          wait_ports_ready(ports, "reset_sbr_pulse");
+        end
+        wait_outcomes();
+        wait_new_reads(old_tags);
+        $display("reset_sbr_pulse: round %0d, %0d reads answered UR, %0d completed, %0d lost %s",
+                 round, root.req.reads_failed - failed, root.req.reads_done - done,
+                 root.req.reads.size(), "with the endpoints");
+        root.req.free_all();
+
+        // new requests to the same ports, with credits
+        for (int k = 0; k < 14; k++) begin
+          int unsigned p = (b == 0) ? (k % NUM_DSP) + 1 : b;
+          mem_read(0, root.req, bar0[p] + 64'h9_0000 + 64'h100 * k, rand_range(4, 256), 1, 0);
+        end
+        wait_reads(root.req);
+        drain();
+        if (b != 0) begin
+          enumerate();
+          settle();
+        end
+      end
+    endtask
+
+    // MULTI-BEAT REQUEST CUT OFF IN TRANSMISSION
+    // A twelve-dword AtomicOp from port 0 is stopped after the DLL took its first beat, and the
+    // port resets by link down and then by Secondary Bus Reset. It gets no completion. The
+    // AtomicOp and the read queued behind it were never started and get one UR each.
+    task test_reset_cut_np();
+      enumerate();
+      settle();
+      for (int round = 0; round < 2; round++) begin
+        int unsigned p = (round == 0) ? 1 : NUM_DSP;
+        int unsigned cut_tag;
+        int unsigned queued_tag;
+        int unsigned waited = 0;
+        longint unsigned failed = root.req.reads_failed;
+        tb_tlp cut_req;
+        tb_tlp queued_req;
+        get_tag(root.req, cut_tag);
+        get_tag(root.req, queued_tag);
+        cut_req = make_cas(bar2[p] + 64'h2000, ROOT_ID, 10'(cut_tag));
+        queued_req = make_cas(bar2[p] + 64'h2040, ROOT_ID, 10'(queued_tag));
+        model.port[p].ready_pct = 100;
+        model.port[0].send(cut_req);
+        model.port[0].send(queued_req);
+        mem_read(0, root.req, bar0[p] + 64'h2000, 64, 1, 0);
+
+        // stop the DLL once it has the first beat
+        forever begin
+          tb_tlp now = model.port[p].tx_current;
+          if (now != null && now.dw.size() >= 4 && now.dw[1] == cut_req.dw[1]) break;
+          if (waited++ > 4000) $fatal(1, "reset_cut_np: the AtomicOp never started at port %0d", p);
+          @(tick);
+        end
+        model.port[p].ready_pct = 0;
+        wait_cycles(10);
+        if (model.port[p].tx_current == null)
+          $fatal(1, "reset_cut_np: the AtomicOp ended at port %0d with tx_ready low", p);
+
+        if (round == 0) begin
+          model.port[p].link_enable = 0;
+          catch_resets(1 << p);
+          wait_cycles(30);
+          eager_write(p);
+          model.port[p].link_enable = 1;
+        end else begin
+          sbr_reset(p, 1 << p);
+        end
+        env.ep[p].reset();
+        model.port[p].ready_pct = 100;
+        wait_ports_ready(1 << p, "reset_cut_np");
+        wait_outcomes();
+        wait_cycles(200);
+
+        if (root.req.cpls.exists(cut_tag) && root.req.cpls[cut_tag].size() != 0)
+          $fatal(1, "reset_cut_np: the AtomicOp cut off in transmission got a completion");
+        root.req.free_tag(cut_tag);
+        expect_status(root.req, queued_tag, STATUS_UR, "AtomicOp queued behind it");
+        if (root.req.reads_failed != failed + 1)
+          $fatal(1, "reset_cut_np: the read queued behind it got %0d UR completions",
+                 root.req.reads_failed - failed);
+        $display("reset_cut_np: reset %0d at port %0d, no answer for the cut request, one UR %s",
+                 round, p, "for each queued one");
+        enumerate();
+        settle();
+        traffic_after_reset(p, (p == 1) ? 2 : 1);
+      end
+    endtask
+
+    // POSTED WRITES DROPPED FROM A RESETTING PORT'S QUEUE
+    // Writes from the root and from a peer wait at port 1 for posted credits when the port
+    // resets, by Secondary Bus Reset and then by link down. They are dropped unlogged: the
+    // model logs nothing for them, and the status registers of the source and egress bridges
+    // must read as before.
+    function int unsigned queued_posted(int unsigned p);
+      int unsigned n = 0;
+      foreach (model.pend[p][i]) if (model.pend[p][i].cls == TB_P && !model.pend[p][i].optional) n++;
+      return n;
+    endfunction
+
+    // Error status of a bridge: uncorrectable, correctable and the Device Status error bits
+    task read_log(int unsigned b, output bit [31:0] value_out[3]);
+      bit [31:0] value;
+      bridge_rd(b, 65, value_out[0]);
+      bridge_rd(b, 68, value_out[1]);
+      bridge_rd(b, 20, value);
+      value_out[2] = {28'h0, value[19:16]};
+    endtask
+
+    task check_no_log(int unsigned b, bit [31:0] earlier[3]);
+      bit [31:0] after[3];
+      string names[3] = '{"Uncorrectable Error Status", "Correctable Error Status",
+                          "Device Status"};
+      read_log(b, after);
+      for (int k = 0; k < 3; k++)
+      if (after[k] != earlier[k])
+        $fatal(1, "reset_posted_log: bridge %0d %s went from %08h to %08h", b, names[k],
+               earlier[k], after[k]);
+    endtask
+
+    task test_reset_posted_log();
+      int unsigned p = 1;
+      int unsigned q = 2;
+      tb_requester r = env.ep[q].req;
+      enumerate();
+      settle();
+      for (int round = 0; round < 2; round++) begin
+        int unsigned queued;
+        bit [31:0] saved[MAX_PORTS][3];
+        foreach (saved[b]) if (b == 0 || b == p || b == q) read_log(b, saved[b]);
+        hold_credit_returns(p, 1);
+        for (int k = 0; k < 6; k++)
+        mem_write(0, ROOT_ID, bar0[p] + 64'h4000 + 64'h100 * k, MPS_BYTES);
+        for (int k = 0; k < 4; k++) mem_write(q, r.id, bar0[p] + 64'h6000 + 64'h100 * k, 64);
+        wait_send_q_empty(0);
+        wait_send_q_empty(q);
+        wait_cycles(100);
+        queued = queued_posted(p);
+        if (queued == 0) $fatal(1, "reset_posted_log: no posted write waits at port %0d", p);
+
+        if (round == 0) begin
+          sbr_reset(p, 1 << p);
+        end else begin
+          model.port[p].link_enable = 0;
+          catch_resets(1 << p);
+          wait_cycles(30);
+          eager_write(p);
+          model.port[p].link_enable = 1;
+        end
+        hold_credit_returns(p, 0);
+        env.ep[p].reset();
+        wait_ports_ready(1 << p, "reset_posted_log");
+        wait_outcomes();
+        drain();
+        foreach (saved[b]) if (b == 0 || b == p || b == q) check_no_log(b, saved[b]);
+        $display("reset_posted_log: reset %0d dropped %0d queued writes, nothing logged", round,
+                 queued);
+        enumerate();
+        settle();
+        traffic_after_reset(p, q);
+        drain();
+      end
+    endtask
