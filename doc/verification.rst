@@ -211,13 +211,14 @@ reset_source_down     port 1's link drops and returns while its peer read
                       waits at port 2, port 1 must keep ``fc_init_ready`` low,
                       then Secondary Bus Reset of port 2: no completion for
                       the old read, both ports back with traffic
-reset_sbr_pulse       Secondary Bus Reset set and cleared by two back-to-back
-                      writes while 8 to 14 of port 0's reads and
-                      configuration reads wait at the downstream ports, short
-                      of NP credits or offered to a slow DLL, then new reads
-                      to the same ports. Rounds alternate between the
-                      upstream bridge and a downstream bridge, whose new
-                      reads wait right behind the two writes
+reset_sbr_pulse       Secondary Bus Reset of the upstream bridge set and
+                      cleared by two back-to-back writes while 8 to 14 of
+                      port 0's reads and configuration reads wait at the
+                      downstream ports, short of NP credits or offered to a
+                      slow DLL, then new reads to the same ports, four rounds
+reset_port_pulse      the same with a downstream bridge's Secondary Bus Reset,
+                      whose new reads wait in port 0's queue right behind the
+                      two writes
 reset_cut_np          a twelve-dword AtomicOp cut off after its first beat by
                       link down and by Secondary Bus Reset gets no
                       completion, and the AtomicOp and read queued behind it

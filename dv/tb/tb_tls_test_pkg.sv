@@ -1319,7 +1319,8 @@ package tb_tls_test_pkg;
         "intx_pulse", "intx_reset", "err_merge", "intx_burst":
         model.port[0].set_partner_credits(4, 64, 4, 4, 8, 128);
         "reset_np", "ct_err": core_pre_reset();
-        "reset_peer_sbr", "reset_source_down", "reset_sbr_pulse", "reset_posted_log":
+        "reset_peer_sbr", "reset_source_down", "reset_sbr_pulse", "reset_port_pulse",
+            "reset_posted_log":
         reset_outcome_pre_reset();
         "order_np": begin
           model.port[0].set_partner_credits(8, 64, 2, 2, 8, 64);
@@ -1388,6 +1389,7 @@ package tb_tls_test_pkg;
         "reset_peer_sbr": test_reset_peer_sbr();
         "reset_source_down": test_reset_source_down();
         "reset_sbr_pulse": test_reset_sbr_pulse();
+        "reset_port_pulse": test_reset_port_pulse();
         "reset_cut_np": test_reset_cut_np();
         "reset_posted_log": test_reset_posted_log();
         default: $fatal(1, "no test named %s", test_name);

@@ -10,7 +10,7 @@
       case (test_name)
         "reset_peer_sbr", "reset_source_down":
         model.port[2].set_partner_credits(16, 256, 1, 8, 16, 256);
-        "reset_sbr_pulse": begin
+        "reset_sbr_pulse", "reset_port_pulse": begin
           for (int p = 1; p < NUM_PORTS; p++)
           model.port[p].set_partner_credits(16, 256, rand_range(1, 2), 8, 16, 256);
         end
@@ -222,10 +222,10 @@
     // credits and some offered to a slow DLL, when two back-to-back writes set and clear
     // Secondary Bus Reset. Port 0's other two NP credits carry the writes. Each request must be
     // delivered once or answered by one UR, and new requests to the same ports must be
-    // delivered with their completions forwarded. The upstream bridge's pulse resets the
-    // downstream bridges, so its new requests follow the enumeration. A downstream bridge's
-    // pulse keeps its windows, so new reads wait right behind the writes for port 0's NP
-    // credits and reach the port as soon as it is back.
+    // delivered with their completions forwarded. The upstream bridge's pulse (reset_sbr_pulse)
+    // resets the downstream bridges, so its new requests follow the enumeration. A downstream
+    // bridge's pulse (reset_port_pulse) keeps its windows, so new reads wait right behind the
+    // writes for port 0's NP credits and reach the port as soon as it is back.
     task sbr_pulse(int unsigned b, int unsigned followers);
       bit [31:0] control;
       int unsigned set_tag;
@@ -263,78 +263,85 @@
         bit open = 0;
         foreach (root.req.reads[tag]) if (!old_tags.exists(tag)) open = 1;
         if (!open) break;
-        if (waited++ > limit) $fatal(1, "[%0d] reset_sbr_pulse: new reads never completed", cycle);
+        if (waited++ > limit) $fatal(1, "[%0d] %s: new reads never completed", cycle, test_name);
         @(tick);
+      end
+    endtask
+
+    task pulse_round(int unsigned round, int unsigned b);
+      bit [MAX_PORTS-1:0] ports = (b == 0) ? downstream_ports() : MAX_PORTS'(1) << b;
+      int unsigned count = rand_range(8, 14);
+      longint unsigned failed = root.req.reads_failed;
+      longint unsigned done = root.req.reads_done;
+      bit old_tags[int];
+      for (int p = 1; p < NUM_PORTS; p++) begin
+        if (!ports[p]) continue;
+        model.port[p].np_hold = 1;
+        model.port[p].ready_pct = rand_range(5, 30);
+      end
+      for (int k = 0; k < count; k++) begin
+        int unsigned p = (b == 0) ? (k % NUM_DSP) + 1 : b;
+        if (k % 5 == 4) begin
+          int unsigned tag;
+          get_tag(root.req, tag);
+          model.port[0].send(make_cfg(0, 1, ep_target(p), 0, 4'hf, ROOT_ID, 10'(tag)));
+        end else begin
+          mem_read(0, root.req, bar0[p] + 64'h1000 * round + 64'h100 * k, rand_range(4, 256), 1,
+                   0);
+        end
+      end
+      wait_send_q_empty(0);
+      wait_cycles(rand_range(0, 80));
+      $display("%s: round %0d, bridge %0d, %0d requests sent, %0d queued, %0d ports offering one",
+               test_name, round, b, count, queued_np_all(), offering(ports));
+
+      foreach (root.req.reads[tag]) old_tags[tag] = 1;
+      fork
+        catch_resets(ports);
+        sbr_pulse(b, (b == 0) ? 0 : rand_range(4, 8));
+      join
+      for (int p = 1; p < NUM_PORTS; p++) begin
+        if (!ports[p]) continue;
+        model.port[p].np_hold = 0;
+        model.port[p].ready_pct = 100;
+        env.ep[p].reset();
+      end
+      eager_write((b == 0) ? 1 : b);
+      if (b == 0) begin
+        bring_back(ports);
+      end else begin
+        wait_ports_ready(ports, test_name);
+      end
+      wait_outcomes();
+      wait_new_reads(old_tags);
+      $display("%s: round %0d, %0d reads answered UR, %0d completed, %0d lost with the endpoints",
+               test_name, round, root.req.reads_failed - failed, root.req.reads_done - done,
+               root.req.reads.size());
+      root.req.free_all();
+
+      // new requests to the same ports, with credits
+      for (int k = 0; k < 14; k++) begin
+        int unsigned p = (b == 0) ? (k % NUM_DSP) + 1 : b;
+        mem_read(0, root.req, bar0[p] + 64'h9_0000 + 64'h100 * k, rand_range(4, 256), 1, 0);
+      end
+      wait_reads(root.req);
+      drain();
+      if (b != 0) begin
+        enumerate();
+        settle();
       end
     endtask
 
     task test_reset_sbr_pulse();
       enumerate();
       settle();
-      for (int round = 0; round < 6; round++) begin
-        int unsigned b = (round % 2 == 0) ? 0 : rand_range(1, NUM_DSP);
-        bit [MAX_PORTS-1:0] ports = (b == 0) ? downstream_ports() : MAX_PORTS'(1) << b;
-        int unsigned count = rand_range(8, 14);
-        longint unsigned failed = root.req.reads_failed;
-        longint unsigned done = root.req.reads_done;
-        bit old_tags[int];
-        for (int p = 1; p < NUM_PORTS; p++) begin
-          if (!ports[p]) continue;
-          model.port[p].np_hold = 1;
-          model.port[p].ready_pct = rand_range(5, 30);
-        end
-        for (int k = 0; k < count; k++) begin
-          int unsigned p = (b == 0) ? (k % NUM_DSP) + 1 : b;
-          if (k % 5 == 4) begin
-            int unsigned tag;
-            get_tag(root.req, tag);
-            model.port[0].send(make_cfg(0, 1, ep_target(p), 0, 4'hf, ROOT_ID, 10'(tag)));
-          end else begin
-            mem_read(0, root.req, bar0[p] + 64'h1000 * round + 64'h100 * k, rand_range(4, 256), 1,
-                     0);
-          end
-        end
-        wait_send_q_empty(0);
-        wait_cycles(rand_range(0, 80));
-        $display("reset_sbr_pulse: round %0d, bridge %0d, %0d requests sent, %0d queued, %0d %s",
-                 round, b, count, queued_np_all(), offering(ports), "ports offering one");
+      for (int round = 0; round < 4; round++) pulse_round(round, 0);
+    endtask
 
-        foreach (root.req.reads[tag]) old_tags[tag] = 1;
-        fork
-          catch_resets(ports);
-          sbr_pulse(b, (b == 0) ? 0 : rand_range(4, 8));
-        join
-        for (int p = 1; p < NUM_PORTS; p++) begin
-          if (!ports[p]) continue;
-          model.port[p].np_hold = 0;
-          model.port[p].ready_pct = 100;
-          env.ep[p].reset();
-        end
-        eager_write((b == 0) ? 1 : b);
-        if (b == 0) begin
-          bring_back(ports);
-        end else begin
-          wait_ports_ready(ports, "reset_sbr_pulse");
-        end
-        wait_outcomes();
-        wait_new_reads(old_tags);
-        $display("reset_sbr_pulse: round %0d, %0d reads answered UR, %0d completed, %0d lost %s",
-                 round, root.req.reads_failed - failed, root.req.reads_done - done,
-                 root.req.reads.size(), "with the endpoints");
-        root.req.free_all();
-
-        // new requests to the same ports, with credits
-        for (int k = 0; k < 14; k++) begin
-          int unsigned p = (b == 0) ? (k % NUM_DSP) + 1 : b;
-          mem_read(0, root.req, bar0[p] + 64'h9_0000 + 64'h100 * k, rand_range(4, 256), 1, 0);
-        end
-        wait_reads(root.req);
-        drain();
-        if (b != 0) begin
-          enumerate();
-          settle();
-        end
-      end
+    task test_reset_port_pulse();
+      enumerate();
+      settle();
+      for (int round = 0; round < 4; round++) pulse_round(round, rand_range(1, NUM_DSP));
     endtask
 
     // MULTI-BEAT REQUEST CUT OFF IN TRANSMISSION
@@ -410,7 +417,10 @@
     // must read as before.
     function int unsigned queued_posted(int unsigned p);
       int unsigned n = 0;
-      foreach (model.pend[p][i]) if (model.pend[p][i].cls == TB_P && !model.pend[p][i].optional) n++;
+      foreach (model.pend[p][i]) begin
+        tb_expect e = model.pend[p][i];
+        if (e.cls == TB_P && !e.optional) n++;
+      end
       return n;
     endfunction
 
