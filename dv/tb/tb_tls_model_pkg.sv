@@ -515,6 +515,7 @@ package tb_tls_model_pkg;
     // Last port reset of each downstream port, and requests whose outcome waits on one
     longint unsigned reset_cycle[MAX_PORTS];
     tb_reset_np cut[$];
+    longint unsigned not_ready[MAX_PORTS];  // last cycle a port showed fc_init_ready low
     // Alternatives of TLPs decoded in an update window
     int alt_next;
     bit alt_done[int];
@@ -535,6 +536,7 @@ package tb_tls_model_pkg;
         locked[p] = 0;
         reset_prev[p] = 1;
         reset_cycle[p] = 0;
+        not_ready[p] = 0;
         for (int x = 0; x < 4; x++) intx_port[p][x] = 0;
       end
       for (int x = 0; x < 4; x++) intx_up[x] = 0;
@@ -812,10 +814,13 @@ package tb_tls_model_pkg;
     endfunction
 
     // A TLP whose first beat came within a few cycles of the egress port going down or coming
-    // back may meet either state, so both of its outcomes are accepted.
+    // back may meet either state, so both of its outcomes are accepted. The end of a port reset
+    // shows only as fc_init_ready rising, so a port out of hot reset that has not raised it yet
+    // may still be in reset.
     function void forward(tb_tlp t, int unsigned egress, tb_tlp shape = null);
       tb_tlp copy = (shape != null) ? shape : t.copy();
-      bit unsure = (egress != 0) && (live_change[egress] + 8 >= t.sop_cycle);
+      bit unsure = (egress != 0) && (live_change[egress] + 8 >= t.sop_cycle ||
+                                     (port_live(egress) && not_ready[egress] + 8 >= t.sop_cycle));
       tb_expect e;
       if (unsure && t.cls() == TB_NP && !dry) begin
         tb_expect u = expect_tlp(switch_cpl(t, t.src, STATUS_UR, 0, 0), t.src, GEN_SRC, t, 0);
@@ -852,6 +857,7 @@ package tb_tls_model_pkg;
         if (follow_resets && in_reset && !reset_prev[p] && port[0].link_up && !port[0].in_reset)
           port_reset(p);
         reset_prev[p] = in_reset;
+        if (!port[p].fc_init_ready) not_ready[p] = cycle;
       end
       resolve_resets();
     endfunction
