@@ -241,7 +241,9 @@ first. The link BFM reports the beats of every TLP it discards. A TLP routed
 to a downstream port within 8 cycles of the port going down or coming back,
 or before the port has raised ``fc_init_ready`` after its reset, may be
 forwarded or ended at ingress, because the end of a port reset is not seen
-at the ports before then. The sweeps of ``l1_race``, ``pm_link_up`` and ``pme_sleep`` count
+at the ports before then.
+
+The sweeps of ``l1_race``, ``pm_link_up`` and ``pme_sleep`` count
 how often they met their corner, and each fails if it never did. The
 L1 coordination tests from ``pm_link_up`` to ``pme_wake`` replay the
 counterexamples of the L1 coordination model. ``dv/tests/cases/regression.list`` gives the seeds and builds of
