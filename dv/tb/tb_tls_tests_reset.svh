@@ -1,7 +1,4 @@
     // PORT RESET OUTCOME TESTS
-    // Requests held in a port's queue when that port, its source port or both reset. The model
-    // settles each dropped request as cut off in transmission (no answer) or owed exactly one UR,
-    // and owes nothing when the source port itself reset since the request was received.
 
     localparam bit [31:0] SBR_MASK = 32'h0040_0000;
 
@@ -116,8 +113,8 @@
       int unsigned waited = 0;
       while (queued_np(p) < count) begin
         if (waited++ > 4000)
-          $fatal(1, "[%0d] %s: %0d of %0d requests queued for port %0d", cycle, what, queued_np(p
-                 ), count, p);
+          $fatal(1, "[%0d] %s: %0d of %0d requests queued for port %0d", cycle, what,
+                 queued_np(p), count, p);
         @(tick);
       end
       wait_cycles(40);
