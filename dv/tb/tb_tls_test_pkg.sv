@@ -98,6 +98,7 @@ package tb_tls_test_pkg;
     function bit all_idle();
       if (root.req.outstanding() != 0) return 0;
       if (env.arrived.size() != 0 || env.departed.size() != 0) return 0;
+      if (model.reset_answers_open() != 0) return 0;
       for (int p = 0; p < NUM_PORTS; p++) begin
         if (!model.port[p].idle()) return 0;
         if (model.pending_count(p, 0) != 0) return 0;
@@ -1309,6 +1310,7 @@ package tb_tls_test_pkg;
     `include "tb_tls_tests_errors.svh"
     `include "tb_tls_tests_core.svh"
     `include "tb_tls_tests_pme.svh"
+    `include "tb_tls_tests_reset.svh"
 
     task run();
       wait_cycles(3);
@@ -1321,6 +1323,9 @@ package tb_tls_test_pkg;
         "pme_double_reset", "pme_reset_window", "pme_reset_race", "pme_dead_merge",
             "pme_held_reset", "pme_malformed", "pme_ack_merge":
         model.port[0].set_partner_credits(4, 64, 4, 4, 8, 128);
+        "reset_peer_sbr", "reset_source_down", "reset_sbr_pulse", "reset_port_pulse",
+            "reset_posted_log":
+        reset_outcome_pre_reset();
         "order_np": begin
           model.port[0].set_partner_credits(8, 64, 2, 2, 8, 64);
           model.port[1].set_partner_credits(8, 64, 2, 2, 8, 64);
@@ -1392,6 +1397,12 @@ package tb_tls_test_pkg;
         "pme_held_reset": test_pme_held_reset();
         "pme_malformed": test_pme_malformed();
         "pme_ack_merge": test_pme_ack_merge();
+        "reset_peer_sbr": test_reset_peer_sbr();
+        "reset_source_down": test_reset_source_down();
+        "reset_sbr_pulse": test_reset_sbr_pulse();
+        "reset_port_pulse": test_reset_port_pulse();
+        "reset_cut_np": test_reset_cut_np();
+        "reset_posted_log": test_reset_posted_log();
         default: $fatal(1, "no test named %s", test_name);
       endcase
       finish_test();
