@@ -174,14 +174,34 @@ free list.
 Reset marker
 ------------
 
-When ``port_rst_i`` of a downstream port rises, the buffer owes a marker. It
-links the marker when the marker entry is free and no TLP is linked or ended
-in that cycle: entry ``ENTRIES-1``, egress mask port 0, ``tls_qinfo_t`` zero
-except ``action = ACT_CONSUME``, ``cls = CLS_P``, ``nwords = 1``,
-``last_dwc = 4`` and ``marker = 1``. It returns no credits. A reset that rises
-while the previous marker is linked and not yet released by egress 0 owes no
-new marker, because that marker still stands behind everything the port
-linked. ``fc_init_ready_o`` stays low while a marker is owed or held.
+A downstream port links a reset marker behind everything it linked before a
+reset, and egress 0 applies the reset's INTx release and PME_TO_Ack answer when
+it consumes the marker. The marker is entry ``ENTRIES-1``, with egress mask
+port 0 and ``tls_qinfo_t`` zero except ``action = ACT_CONSUME``, ``cls =
+CLS_P``, ``nwords = 1``, ``last_dwc = 4`` and ``marker = 1``. It returns no
+credits.
+
+Whether a reset needs a marker of its own is decided in the cycle its
+condition appears, when ``tls_pm`` pulses ``rst_begin_i``:
+
+* with no marker owed and none waiting for egress 0, it needs one;
+* while the previous marker is still owed, or linked and not yet released by
+  egress 0, it needs none, because that marker still stands behind everything
+  the port linked;
+* unless ``marker_stale_i`` shows the held marker as stale, which means the
+  port was given a PME_Turn_Off copy after the marker was linked. The new
+  reset then needs a marker that can answer that copy.
+
+When ``port_rst_i`` rises at the end of the drain, a reset that needs a marker
+makes the buffer owe one. The buffer links it when the marker entry is free and
+no TLP is linked or ended in that cycle. A marker owed behind a stale one
+therefore waits until egress 0 has released the stale marker and its entry is
+back, at least three cycles later.
+
+While a marker is owed, ``fc_init_ready_o`` stays low and ``marker_owed_o``
+keeps the port out of live in ``tls_pm``. The second point matters for
+PME_Turn_Off: a copy given to the port in that window would otherwise be
+answered by a marker whose reset began before the copy.
 
 Buffer reads
 ------------
@@ -424,24 +444,51 @@ Power and resets
 
 ``tls_pm`` holds ``port_rst_o[p]`` for a downstream port while its link is
 down, while its bridge's Secondary Bus Reset bit is set, and while its
-partner is in hot reset. ``port_live_o[p]`` is high when the link is up and
-the port is not in reset. Port 0 never has ``port_rst_o`` set, because
-upstream link down or hot reset resets the whole switch through the core
-reset. ``eg_hold_o[e]`` is high whenever the link of port e is not in L0 and
-from the cycle a power request is raised until it is refused or the link is
-back in L0. A port reset clears the egress lock of that port.
+partner is in hot reset. Each reset starts with a drain of 8 cycles from the
+appearance of its condition, and ``rst_begin_o[p]`` pulses in the first of
+them. A drain, once started, runs to the end even if the condition goes away,
+and the port is then in reset for one cycle. ``port_live_o[p]`` is high when
+the link is up, the port is neither draining nor in reset, and its buffer owes
+no reset marker. Port 0 never has ``port_rst_o`` set, because upstream link
+down or hot reset resets the whole switch through the core reset.
+``eg_hold_o[e]`` is high whenever the link of port e is not in L0 and from the
+cycle a power request is raised until it is refused or the link is back in
+L0. A port reset clears the egress lock of that port.
 
-``tls_pm_ack`` keeps one owes bit per downstream port. The bit is set in the
-cycle port 0's link of a PME_Turn_Off (``info.turn_off``) names the port in
-its egress mask while the port is live, and cleared when the upstream egress consumes that port's
-PME_TO_Ack or reset marker. A set in the same cycle wins over a clear,
-because the consumed answer is older than the copy. It also counts the reset
-markers each port has linked and not yet had consumed. When a copy is
-linked, the markers then in flight are noted as stale, and consuming a stale
-marker only lowers that count. A PME_Turn_Off that routing dropped for want
-of a live port arrives as a link with ``ACT_DROP`` and an empty mask, and it
-requests a PME_TO_Ack from ``tls_msg`` in the next cycle. Otherwise the
-request follows the cycle the owes bits empty.
+``tls_pm_ack`` collects the PME_TO_Ack answers. It keeps one owes bit per
+downstream port and a pending flag:
+
+* Every link of a PME_Turn_Off from port 0 (``info.turn_off``) sets the
+  pending flag, whether it was forwarded or dropped for want of a live port.
+  A dropped one arrives as a link with ``ACT_DROP`` and an empty mask.
+* The link sets the owes bit of every port in its egress mask that is live in
+  that cycle. A port that left live between routing and the link drops its
+  copy unsent and owes nothing.
+* An owes bit is cleared when egress 0 consumes that port's PME_TO_Ack, or a
+  reset marker of that port that is not stale. A set in the same cycle wins
+  over a clear, because the consumed answer is older than the copy.
+* In every cycle where the pending flag is set and no owes bit is, a
+  PME_TO_Ack request goes to ``tls_msg`` one cycle later and the flag is
+  cleared.
+
+A PME_Turn_Off that finds no port owing and no collection outstanding is
+therefore answered at once, and one that arrives during a collection joins
+it. ``tls_msg`` keeps one PME_TO_Ack flag, and a request that arrives before
+egress 0 has taken the previous PME_TO_Ack from its output register merges
+into it.
+
+A port has at most one marker in flight, because the next one waits for the
+marker entry. A copy given to the port while its marker is in flight, or in
+the cycle the marker is linked, makes that marker stale: its reset began
+before the copy, so consuming it clears nothing. Only the ports whose owes
+bits the copy sets are affected. The stale bit goes back to the port's buffer
+as ``marker_stale_i`` (Reset marker above).
+
+Some PME_Turn_Off messages set nothing at all. A malformed one is dropped
+with an error and has no ``info.turn_off``, and one beyond the advertised
+credits is never stored or linked. One that ends with ``rx_err`` is a single
+word and is never linked, and its replay is linked when it arrives.
+
 Memories
 --------
 

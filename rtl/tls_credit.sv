@@ -9,6 +9,9 @@ module tls_credit
     input logic clk_i,
     input logic rst_ni,
     input logic port_rst_i,
+    input logic rst_begin_i,  // reset condition appeared, drain starts
+    input logic marker_stale_i,  // a copy was given after the held marker was linked
+    output logic marker_owed_o,
     input logic in_valid_i,
     output logic in_ready_o,
     input tls_ing_word_t in_word_i,
@@ -260,31 +263,42 @@ module tls_credit
   assign wr_entry_o  = tls_entry_t'(wr_entry);
 
   // RESET MARKER
-  // A reset that begins links a marker behind everything the port linked before. While the
-  // previous marker still waits for port 0 it already stands behind all of that, so no second
-  // one is linked. A marker owed while the entry is still being freed waits for the free.
+  // A reset links a marker behind everything the port linked before. Whether it needs one of
+  // its own is decided when its condition appears: while the previous marker is still owed or
+  // waiting for port 0 it already stands behind all of that, unless the port was given a
+  // PME_Turn_Off after it was linked. A marker owed while the entry is still being freed waits
+  // for the free.
   logic port_rst_q;
-  logic reset_begin;
+  logic reset_rise;
+  logic marker_due_q;  // the reset now draining will owe a marker
   logic marker_waiting_q;  // linked and not yet released by port 0
   logic marker_busy_q;  // entry not yet freed
+  logic marker_held;
   logic marker_released;
   logic marker_link;
   logic input_fin;
 
-  assign reset_begin = MARKER_EN && port_rst_i && !port_rst_q;
+  assign reset_rise = MARKER_EN && port_rst_i && !port_rst_q;
   assign marker_released = rel_valid_i[0] && (rel_entry_i[0][EIDX_W-1:0] == MARKER_ENTRY);
+  assign marker_held = marker_owed_q || (marker_waiting_q && !marker_released);
   assign input_fin = (port_rst_i && in_tlp_q && cur_store_q) || (eop_fire && tlp_store);
   assign marker_link = marker_owed_q && !marker_busy_q && !input_fin && !entry_take;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       port_rst_q       <= 1'b1;
+      marker_due_q     <= 1'b0;
       marker_owed_q    <= 1'b0;
       marker_waiting_q <= 1'b0;
       marker_busy_q    <= 1'b0;
     end else begin
       port_rst_q <= port_rst_i;
-      if (reset_begin && !(marker_waiting_q && !marker_released)) begin
+      if (MARKER_EN && rst_begin_i) begin
+        marker_due_q <= !marker_held || marker_stale_i;
+      end else if (reset_rise) begin
+        marker_due_q <= 1'b0;
+      end
+      if (reset_rise && marker_due_q) begin
         marker_owed_q <= 1'b1;
       end else if (marker_link) begin
         marker_owed_q <= 1'b0;
@@ -301,6 +315,8 @@ module tls_credit
       end
     end
   end
+
+  assign marker_owed_o = marker_owed_q;
 
   tls_qinfo_t marker_info;
   tls_mask_t  marker_mask;
@@ -580,9 +596,18 @@ module tls_credit
   a_marker_closed :
   assert property (@(posedge clk_i) disable iff (!rst_ni) marker_owed_q |-> !open_q);
 
+  a_begin_outside_reset :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rst_begin_i |-> !port_rst_i)
+  else $error("tls_credit: reset condition reported while the port is in reset");
+
+  a_marker_link_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) marker_link |-> !marker_waiting_q)
+  else $error("tls_credit: reset marker linked while the previous one waits for port 0");
+
   if (!MARKER_EN) begin : g_no_marker
     a_upstream_no_marker :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) !marker_owed_q && !marker_busy_q);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !marker_owed_q && !marker_busy_q && !marker_due_q);
   end
 
   a_sizes_fit :

@@ -29,11 +29,14 @@ module tls_pm
     input  logic                                turn_off_valid_i,
     input  logic           [NUM_PORTS-1:1]      turn_off_mask_i,
     input  logic           [NUM_PORTS-1:1]      marker_link_i,
+    input  logic           [NUM_PORTS-1:0]      marker_owed_i,
     input  logic                                consume_valid_i,
     input  tls_consume_t                        consume_i,
     output logic                                pme_to_ack_req_o,
+    output logic           [NUM_PORTS-1:1]      marker_stale_o,
     output logic           [NUM_PORTS-1:0]      eg_hold_o,
     output logic           [NUM_PORTS-1:0]      port_rst_o,
+    output logic           [NUM_PORTS-1:0]      rst_begin_o,
     output logic           [NUM_PORTS-1:0]      port_live_o,
     output logic           [NUM_PORTS-1:0]      dp_clk_en_o
 );
@@ -82,8 +85,11 @@ module tls_pm
     end
   end
 
+  // A port stays out of live until its reset marker is linked, so no PME_Turn_Off copy is
+  // given to it while a marker from before the copy could still count as its answer.
+  assign rst_begin_o = port_rst_d & ~port_rst_q & ~closing;
   assign port_rst_o  = port_rst_q;
-  assign port_live_o = link_up_i & ~port_rst_q & ~port_rst_d & ~closing;
+  assign port_live_o = link_up_i & ~port_rst_q & ~port_rst_d & ~closing & ~marker_owed_i;
 
   always_comb begin
     hot_reset_out_o = '0;
@@ -213,6 +219,7 @@ module tls_pm
       .marker_link_i   (marker_link_i),
       .consume_valid_i (consume_valid_i),
       .consume_i       (consume_i),
+      .marker_stale_o  (marker_stale_o),
       .pme_to_ack_req_o(pme_to_ack_req_o)
   );
 
@@ -228,6 +235,16 @@ module tls_pm
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       consume_valid_i |-> 32'(consume_i.src) < NUM_PORTS)
   else $error("tls_pm: consumed message from port %0d", consume_i.src);
+
+  for (genvar p = 1; p < NUM_PORTS; p++) begin : g_assert_marker
+    a_marker_after_reset :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(
+        marker_owed_i[p]
+    ) |-> $past(
+        port_rst_o[p]
+    ))
+    else $error("tls_pm: port %0d owes a reset marker with no reset", p);
+  end
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_assert
     a_clock_on_while_holding :

@@ -8,15 +8,13 @@ module tls_pm_ack
     input logic clk_i,
     input logic rst_ni,
     input logic turn_off_valid_i,  // PME_Turn_Off from port 0 linked or dropped
-    input logic [NUM_PORTS-1:1] turn_off_mask_i,  // downstream ports given a copy
+    input logic [NUM_PORTS-1:1] turn_off_mask_i,  // live downstream ports given a copy
     input logic [NUM_PORTS-1:1] marker_link_i,  // reset marker linked toward port 0
     input logic consume_valid_i,
     input tls_consume_t consume_i,
+    output logic [NUM_PORTS-1:1] marker_stale_o,  // held marker answers no copy
     output logic pme_to_ack_req_o
 );
-
-  // Every reset marker in flight holds a header entry of its port.
-  localparam int unsigned MARKER_W = $clog2(CFG.dn_hdr_entries + 1);
 
   // CONSUMED ANSWERS
   logic [NUM_PORTS-1:1] ack_in;
@@ -34,54 +32,64 @@ module tls_pm_ack
   end
 
   // RESET MARKERS IN FLIGHT
-  // A marker queued before its port was given the copy answers nothing, because its reset came
-  // before the PME_Turn_Off. Such markers are counted when the copy is linked and skipped.
-  logic [NUM_PORTS-1:1][MARKER_W-1:0] markers_q;
-  logic [NUM_PORTS-1:1][MARKER_W-1:0] stale_q;
+  // A port links its next marker only once the entry of the previous one is free again, so at
+  // most one is in flight. A copy given while it is in flight, or in the cycle it is linked,
+  // came after that reset began, so the marker is stale and answers nothing.
+  logic [NUM_PORTS-1:1] given;
+  logic [NUM_PORTS-1:1] held_q;
+  logic [NUM_PORTS-1:1] stale_q;
   logic [NUM_PORTS-1:1] answered;
 
+  assign given = turn_off_valid_i ? turn_off_mask_i : '0;
+
   for (genvar p = 1; p < NUM_PORTS; p++) begin : g_marker
-    assign answered[p] = ack_in[p] || (marker_in[p] && (stale_q[p] == '0));
+    assign answered[p] = ack_in[p] || (marker_in[p] && !stale_q[p]);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        markers_q[p] <= '0;
-        stale_q[p]   <= '0;
+        held_q[p]  <= 1'b0;
+        stale_q[p] <= 1'b0;
       end else begin
-        markers_q[p] <= markers_q[p] + MARKER_W'(marker_link_i[p]) - MARKER_W'(marker_in[p]);
-        if (turn_off_valid_i && turn_off_mask_i[p]) begin
-          stale_q[p] <= markers_q[p] - MARKER_W'(marker_in[p]);
-        end else if (marker_in[p] && (stale_q[p] != '0)) begin
-          stale_q[p] <= stale_q[p] - 1'b1;
+        if (marker_link_i[p]) begin
+          held_q[p] <= 1'b1;
+        end else if (marker_in[p]) begin
+          held_q[p] <= 1'b0;
+        end
+        if (given[p] && (marker_link_i[p] || (held_q[p] && !marker_in[p]))) begin
+          stale_q[p] <= 1'b1;
+        end else if (marker_in[p]) begin
+          stale_q[p] <= 1'b0;
         end
       end
     end
   end
 
+  assign marker_stale_o = stale_q;
+
   // OWED ANSWERS
-  // A copy linked in the cycle an older answer of the same port is consumed still owes.
+  // A copy given in the cycle an older answer of the same port is consumed still owes. Every
+  // PME_Turn_Off, forwarded or dropped, leaves a request pending, which is answered once no port
+  // owes. One given while a collection is outstanding joins it.
   logic [NUM_PORTS-1:1] owes_q;
   logic [NUM_PORTS-1:1] owes_d;
-  logic [NUM_PORTS-1:1] given;
-  logic round_q;
-  logic round_done;
-  logic none_live;
+  logic pending_q;
+  logic pending;
+  logic ack_now;
   logic ack_q;
 
-  assign given = turn_off_valid_i ? turn_off_mask_i : '0;
-  assign owes_d = (owes_q & ~answered) | given;
-  assign round_done = round_q && (owes_d == '0);
-  assign none_live = turn_off_valid_i && (turn_off_mask_i == '0);
+  assign owes_d  = (owes_q & ~answered) | given;
+  assign pending = pending_q || turn_off_valid_i;
+  assign ack_now = pending && (owes_d == '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      owes_q  <= '0;
-      round_q <= 1'b0;
-      ack_q   <= 1'b0;
+      owes_q    <= '0;
+      pending_q <= 1'b0;
+      ack_q     <= 1'b0;
     end else begin
-      owes_q  <= owes_d;
-      round_q <= owes_d != '0;
-      ack_q   <= round_done || none_live;
+      owes_q    <= owes_d;
+      pending_q <= pending && !ack_now;
+      ack_q     <= ack_now;
     end
   end
 
@@ -89,27 +97,34 @@ module tls_pm_ack
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  a_round_owes :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) round_q == (owes_q != '0));
+  a_owes_pending :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (owes_q != '0) |-> pending_q)
+  else $error("tls_pm_ack: ports owe with no PME_Turn_Off pending");
 
   a_ack_after_turn_off :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pme_to_ack_req_o |-> $past(
-      round_q || turn_off_valid_i
-  ))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pme_to_ack_req_o |-> $past(pending))
   else $error("tls_pm_ack: PME_TO_Ack without a PME_Turn_Off");
+
+  a_ack_after_answers :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pme_to_ack_req_o |-> (owes_q == '0))
+  else $error("tls_pm_ack: PME_TO_Ack while a port still owes");
+
+  a_pending_answered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pending_q && (owes_q == '0) && !turn_off_valid_i |=> pme_to_ack_req_o)
+  else $error("tls_pm_ack: PME_Turn_Off pending with no port owing and no PME_TO_Ack");
 
   for (genvar p = 1; p < NUM_PORTS; p++) begin : g_assert
     a_marker_counted :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) marker_in[p] |-> markers_q[p] != '0)
+    assert property (@(posedge clk_i) disable iff (!rst_ni) marker_in[p] |-> held_q[p])
     else $error("tls_pm_ack: port %0d reset marker consumed but never linked", p);
 
-    a_marker_room :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        marker_link_i[p] && !marker_in[p] |-> markers_q[p] != '1)
-    else $error("tls_pm_ack: port %0d has more reset markers in flight than entries", p);
+    a_marker_single :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) marker_link_i[p] |-> !held_q[p])
+    else $error("tls_pm_ack: port %0d linked a reset marker while another is in flight", p);
 
-    a_stale_within_markers :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) stale_q[p] <= markers_q[p]);
+    a_stale_held :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) stale_q[p] |-> held_q[p]);
 
     a_owes_only_when_given :
     assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(owes_q[p]) |-> $past(given[p]));

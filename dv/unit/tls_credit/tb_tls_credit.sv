@@ -59,6 +59,7 @@ module tb_tls_credit_bench
   localparam int unsigned NUM_PORTS = CFG.num_dsp + 1;
   localparam int unsigned MPS_DW = CFG.mps_bytes / 4;
   localparam int unsigned FREE_LAG = 24;  // cycles a released entry may stay counted as held
+  localparam int unsigned DRAIN_CYCLES = 8;  // drain of a port reset before it takes effect
 
   // SPECIFICATION FIGURES
   // Flow-control table and buffer sizes of the interface specification, written out here
@@ -106,6 +107,9 @@ module tb_tls_credit_bench
   // DUT
   logic rst_n;
   logic port_rst;
+  logic rst_begin;
+  logic marker_stale;
+  logic marker_owed_out;
   logic in_valid;
   logic in_ready;
   tls_ing_word_t in_word;
@@ -150,6 +154,9 @@ module tb_tls_credit_bench
       .clk_i             (clk_i),
       .rst_ni            (rst_n),
       .port_rst_i        (port_rst),
+      .rst_begin_i       (rst_begin),
+      .marker_stale_i    (marker_stale),
+      .marker_owed_o     (marker_owed_out),
       .in_valid_i        (in_valid),
       .in_ready_o        (in_ready),
       .in_word_i         (in_word),
@@ -254,6 +261,7 @@ module tb_tls_credit_bench
   tlp_c fill_q[$];
   tlp_c replay_tlp;
   bit port_rst_q;
+  bit marker_due_model;  // the reset now draining owes a marker
   bit marker_owed;
   longint unsigned marker_due;  // cycle by which the owed marker must be linked
   tlp_c marker_tlp;  // marker of this port until it is released
@@ -326,6 +334,7 @@ module tb_tls_credit_bench
   int unsigned n_replays;
   int unsigned n_markers;
   int unsigned n_markers_merged;
+  int unsigned n_markers_renewed;
   int unsigned n_fills;
   int unsigned tlp_ids;
 
@@ -355,6 +364,7 @@ module tb_tls_credit_bench
     init_seq = 0;
     replay_tlp = null;
     port_rst_q = 1'b1;
+    marker_due_model = 1'b0;
     marker_owed = 1'b0;
     marker_tlp = null;
     reset_partner();
@@ -766,6 +776,10 @@ module tb_tls_credit_bench
       fail_now("unexpected link");
     end
 
+    if (marker_owed_out != marker_owed) begin
+      fail_now($sformatf("marker owed shown as %0d, model %0d", marker_owed_out, marker_owed));
+    end
+
     if (exp_err != null) begin
       if (!err_valid) fail_now($sformatf("missing overflow report of TLP %0d", exp_err.id));
       if (err.code != ERR_OVERFLOW) fail_now("error code");
@@ -1004,15 +1018,21 @@ module tb_tls_credit_bench
     end
 
     // reset markers
-    // A reset that begins links a marker, unless the last marker is still waiting for port 0.
+    // The need for a marker is decided when the reset condition appears. A marker still owed or
+    // waiting for port 0 stands for the new reset as well, unless it is stale.
     if (PORT != 0) begin
+      if (rst_begin) begin
+        marker_due_model = !(marker_owed || (marker_tlp != null && marker_tlp.rel_left != 0)) ||
+            marker_stale;
+        if (!marker_due_model) n_markers_merged++;
+        if (marker_due_model && (marker_owed || marker_tlp != null)) n_markers_renewed++;
+      end
       if (port_rst && !port_rst_q) begin
-        if (marker_tlp != null && marker_tlp.rel_left != 0) begin
-          n_markers_merged++;
-        end else begin
+        if (marker_due_model) begin
           marker_owed = 1'b1;
           marker_due  = cycle + FREE_LAG;
         end
+        marker_due_model = 1'b0;
       end
       if (marker_owed && marker_tlp == null && cycle > marker_due) begin
         fail_now("reset marker not linked");
@@ -1476,10 +1496,16 @@ module tb_tls_credit_bench
       port_reset(2);
       wait_cycles(FREE_LAG + 8);
       if (marker_tlp == null) fail_now("no marker after a reset with the buffer full");
-      // The marker cannot leave while the egress is held, so a second reset adds none.
+      // The marker cannot leave while the egress is held, so a second reset adds none, but a
+      // third one with the held marker stale owes a marker that waits for its entry.
       port_reset(1);
       wait_cycles(FREE_LAG + 8);
       if (n_markers_merged == 0) fail_now("second reset behind a waiting marker not merged");
+      port_reset(1, 1'b1);
+      wait_cycles(FREE_LAG + 8);
+      if (n_markers_renewed == 0) fail_now("reset behind a stale marker owes none");
+      if (!marker_owed) fail_now("renewed marker linked before the stale one left");
+      if (marker_owed_out !== 1'b1) fail_now("renewed marker not shown as owed");
     end
     $display("port %0d: fill %0d holds %0d of %0d chunks with every header credit used", PORT,
              kind, held, CHUNKS);
@@ -1495,8 +1521,16 @@ module tb_tls_credit_bench
     rst_n = 1'b1;
   endtask
 
-  task automatic port_reset(int unsigned cycles);
+  // The condition appears, the port drains for a few cycles, and then it is held in reset. The
+  // stale flag stands for a PME_Turn_Off given to the port after its held marker was linked.
+  task automatic port_reset(int unsigned cycles, bit stale = 1'b0);
     @(negedge clk_i);
+    rst_begin = 1'b1;
+    marker_stale = stale;
+    @(negedge clk_i);
+    rst_begin = 1'b0;
+    marker_stale = 1'b0;
+    repeat (rnd(DRAIN_CYCLES)) @(negedge clk_i);
     port_rst = 1'b1;
     n_port_rst++;
     repeat (cycles) @(negedge clk_i);
@@ -1521,6 +1555,8 @@ module tb_tls_credit_bench
     tlp_ids = 0;
     rst_n = 1'b0;
     port_rst = 1'b0;
+    rst_begin = 1'b0;
+    marker_stale = 1'b0;
     in_valid = 1'b0;
     in_word = '0;
     in_desc = '0;
@@ -1585,7 +1621,7 @@ module tb_tls_credit_bench
     if (PORT != 0) begin
       for (int i = 0; i < 12; i++) begin
         wait_cycles(200 + rnd(400));
-        port_reset(1 + rnd(4));
+        port_reset(1 + rnd(4), rnd(2) == 1);
       end
       wait_cycles(2000);
     end
@@ -1593,9 +1629,9 @@ module tb_tls_credit_bench
     wait_cycles(6000);
     quiesce_and_check("final traffic");
     $display(
-        "port %0d: %0d TLPs (%0d stored, %0d dropped, %0d overflow, %0d replays), %0d reads, %0d holds, %0d aborted, %0d port resets, %0d markers (%0d merged), %0d fills, %0d updates, %0d multi-release cycles, %0d stalls",
+        "port %0d: %0d TLPs (%0d stored, %0d dropped, %0d overflow, %0d replays), %0d reads, %0d holds, %0d aborted, %0d port resets, %0d markers (%0d merged, %0d renewed), %0d fills, %0d updates, %0d multi-release cycles, %0d stalls",
         PORT, n_tlps, n_stored, n_dropped, n_ovf, n_replays, n_reads, n_holds, n_aborted,
-        n_port_rst, n_markers, n_markers_merged, n_fills, n_fc_out, n_multi_release, n_stalls);
+        n_port_rst, n_markers, n_markers_merged, n_markers_renewed, n_fills, n_fc_out, n_multi_release, n_stalls);
     if (n_ovf == 0 || n_reads == 0 || n_aborted == 0 || n_multi_release == 0 || n_replays == 0 ||
         n_fills != 3) begin
       fail_now("a stimulus class never occurred");
