@@ -182,21 +182,20 @@ CLS_P``, ``nwords = 1``, ``last_dwc = 4`` and ``marker = 1``. It returns no
 credits.
 
 Whether a reset needs a marker of its own is decided in the cycle its
-condition appears, when ``tls_pm`` pulses ``rst_begin_i``:
-
-* with no marker owed and none waiting for egress 0, it needs one;
-* while the previous marker is still owed, or linked and not yet released by
-  egress 0, it needs none, because that marker still stands behind everything
-  the port linked;
-* unless ``marker_stale_i`` shows the held marker as stale, which means the
-  port was given a PME_Turn_Off copy after the marker was linked. The new
-  reset then needs a marker that can answer that copy.
+condition appears, when ``tls_pm`` pulses ``rst_begin_i``. It needs none
+while the previous marker is still owed, because that marker will be linked
+behind everything the port linked. Every other reset needs one, also while
+the previous marker still waits for egress 0, because the port may have set
+INTx wires or been given a PME_Turn_Off since that marker was linked. The
+decision cannot wait for ``port_rst_i``, because an owed marker may be linked
+during the drain.
 
 When ``port_rst_i`` rises at the end of the drain, a reset that needs a marker
 makes the buffer owe one. The buffer links it when the marker entry is free and
-no TLP is linked or ended in that cycle. A marker owed behind a stale one
-therefore waits until egress 0 has released the stale marker and its entry is
-back, at least three cycles later.
+no TLP is linked or ended in that cycle. A marker owed while the previous one
+still waits for egress 0 therefore waits until that one is released and its
+entry is back, at least three cycles later, so a port has at most one marker
+in flight.
 
 While a marker is owed, ``fc_init_ready_o`` stays low and ``marker_owed_o``
 keeps the port out of live in ``tls_pm``. The second point matters for
@@ -461,9 +460,12 @@ downstream port and a pending flag:
 * Every link of a PME_Turn_Off from port 0 (``info.turn_off``) sets the
   pending flag, whether it was forwarded or dropped for want of a live port.
   A dropped one arrives as a link with ``ACT_DROP`` and an empty mask.
-* The link sets the owes bit of every port in its egress mask that is live in
-  that cycle. A port that left live between routing and the link drops its
-  copy unsent and owes nothing.
+* The link sets the owes bit of every port in its egress mask. Port 0's
+  buffer masks a PME_Turn_Off's egress mask with ``port_live`` in the cycle
+  it takes the word, for the entry and the link alike, so a port that left
+  live after routing gets no copy and owes nothing. A port whose reset
+  condition appears in the link cycle has its copy queued and owes, and its
+  reset marker answers for it.
 * An owes bit is cleared when egress 0 consumes that port's PME_TO_Ack, or a
   reset marker of that port that is not stale. A set in the same cycle wins
   over a clear, because the consumed answer is older than the copy.
@@ -475,14 +477,14 @@ A PME_Turn_Off that finds no port owing and no collection outstanding is
 therefore answered at once, and one that arrives during a collection joins
 it. ``tls_msg`` keeps one PME_TO_Ack flag, and a request that arrives before
 egress 0 has taken the previous PME_TO_Ack from its output register merges
-into it.
+into it. Egress 0 takes a generated message only with posted credits, so
+collections that complete while port 0 lacks them share one PME_TO_Ack.
 
-A port has at most one marker in flight, because the next one waits for the
-marker entry. A copy given to the port while its marker is in flight, or in
-the cycle the marker is linked, makes that marker stale: its reset began
-before the copy, so consuming it clears nothing. Only the ports whose owes
-bits the copy sets are affected. The stale bit goes back to the port's buffer
-as ``marker_stale_i`` (Reset marker above).
+A port has at most one marker in flight (Reset marker above). A copy given
+to the port while its marker is in flight, or in the cycle the marker is
+linked, makes that marker stale: its reset began before the copy, so
+consuming it clears nothing. Only the ports whose owes bits the copy sets are
+affected. If the port resets again, its next marker answers the copy.
 
 Some PME_Turn_Off messages set nothing at all. A malformed one is dropped
 with an error and has no ``info.turn_off``, and one beyond the advertised

@@ -10,8 +10,8 @@ module tls_credit
     input logic rst_ni,
     input logic port_rst_i,
     input logic rst_begin_i,  // reset condition appeared, drain starts
-    input logic marker_stale_i,  // a copy was given after the held marker was linked
     output logic marker_owed_o,
+    input logic [NUM_PORTS-1:0] port_live_i,
     input logic in_valid_i,
     output logic in_ready_o,
     input tls_ing_word_t in_word_i,
@@ -88,6 +88,7 @@ module tls_credit
   logic sop_store;
   logic sop_room;
   logic [NEED_W-1:0] sop_need;
+  tls_mask_t sop_mask;
   logic chunk_wait;
   logic chk_ok;
 
@@ -126,6 +127,16 @@ module tls_credit
       NEED_W'(in_desc_i.info.nwords >> 1);
   assign sop_room = entry_avail && (chunk_room >= ROOM_W'(sop_need));
 
+  // A PME_Turn_Off copy is queued only for ports still live when it is taken. Routing may have
+  // seen a port live many cycles earlier, and a copy queued after its reset would reach the new
+  // device with no answer owed for it.
+  always_comb begin
+    sop_mask = in_desc_i.egress_mask;
+    if (in_desc_i.info.turn_off) begin
+      sop_mask[NUM_PORTS-1:0] = in_desc_i.egress_mask[NUM_PORTS-1:0] & port_live_i;
+    end
+  end
+
   // Words past the header's length are dropped, so an overlong TLP never reaches a clean end.
   assign pay_in_row = (word_idx < cur_info_q.nwords) && (32'(word_idx) <= 2 * COLUMNS);
   assign chunk_wait = !in_word_i.sop && cur_store_q && pay_in_row && word_idx[0] && !chunk_ready;
@@ -148,7 +159,7 @@ module tls_credit
       tlp_ovf     = sop_ovf;
       tlp_drop    = sop_drop;
       tlp_entry   = entry_next;
-      tlp_mask    = in_desc_i.egress_mask;
+      tlp_mask    = sop_mask;
       tlp_info    = in_desc_i.info;
       tlp_cls     = in_desc_i.rx_cls;
       tlp_dcred   = in_desc_i.rx_dcred;
@@ -207,7 +218,7 @@ module tls_credit
       cur_ovf_q     <= sop_ovf;
       cur_drop_q    <= sop_drop;
       cur_entry_q   <= entry_next;
-      cur_mask_q    <= in_desc_i.egress_mask;
+      cur_mask_q    <= sop_mask;
       cur_info_q    <= in_desc_i.info;
       cur_cls_q     <= in_desc_i.rx_cls;
       cur_dcred_q   <= in_desc_i.rx_dcred;
@@ -263,38 +274,31 @@ module tls_credit
   assign wr_entry_o  = tls_entry_t'(wr_entry);
 
   // RESET MARKER
-  // A reset links a marker behind everything the port linked before. Whether it needs one of
-  // its own is decided when its condition appears: while the previous marker is still owed or
-  // waiting for port 0 it already stands behind all of that, unless the port was given a
-  // PME_Turn_Off after it was linked. A marker owed while the entry is still being freed waits
-  // for the free.
+  // A reset links a marker behind everything the port linked before. One whose condition
+  // appears while the previous marker is still owed adds none, because that marker will stand
+  // behind everything too. Every later reset owes its own, also while the previous marker still
+  // waits for port 0, and that marker waits for the entry to be freed.
   logic port_rst_q;
   logic reset_rise;
   logic marker_due_q;  // the reset now draining will owe a marker
-  logic marker_waiting_q;  // linked and not yet released by port 0
   logic marker_busy_q;  // entry not yet freed
-  logic marker_held;
-  logic marker_released;
   logic marker_link;
   logic input_fin;
 
-  assign reset_rise = MARKER_EN && port_rst_i && !port_rst_q;
-  assign marker_released = rel_valid_i[0] && (rel_entry_i[0][EIDX_W-1:0] == MARKER_ENTRY);
-  assign marker_held = marker_owed_q || (marker_waiting_q && !marker_released);
-  assign input_fin = (port_rst_i && in_tlp_q && cur_store_q) || (eop_fire && tlp_store);
+  assign reset_rise  = MARKER_EN && port_rst_i && !port_rst_q;
+  assign input_fin   = (port_rst_i && in_tlp_q && cur_store_q) || (eop_fire && tlp_store);
   assign marker_link = marker_owed_q && !marker_busy_q && !input_fin && !entry_take;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      port_rst_q       <= 1'b1;
-      marker_due_q     <= 1'b0;
-      marker_owed_q    <= 1'b0;
-      marker_waiting_q <= 1'b0;
-      marker_busy_q    <= 1'b0;
+      port_rst_q    <= 1'b1;
+      marker_due_q  <= 1'b0;
+      marker_owed_q <= 1'b0;
+      marker_busy_q <= 1'b0;
     end else begin
       port_rst_q <= port_rst_i;
       if (MARKER_EN && rst_begin_i) begin
-        marker_due_q <= !marker_held || marker_stale_i;
+        marker_due_q <= !marker_owed_q;
       end else if (reset_rise) begin
         marker_due_q <= 1'b0;
       end
@@ -302,11 +306,6 @@ module tls_credit
         marker_owed_q <= 1'b1;
       end else if (marker_link) begin
         marker_owed_q <= 1'b0;
-      end
-      if (marker_link) begin
-        marker_waiting_q <= 1'b1;
-      end else if (marker_released) begin
-        marker_waiting_q <= 1'b0;
       end
       if (marker_link) begin
         marker_busy_q <= 1'b1;
@@ -357,7 +356,7 @@ module tls_credit
   always_comb begin
     alloc_valid = entry_take || marker_link;
     alloc_entry = entry_next;
-    alloc_mask  = in_desc_i.egress_mask[NUM_PORTS-1:0];
+    alloc_mask  = sop_mask[NUM_PORTS-1:0];
     alloc_cls   = in_desc_i.rx_cls;
     alloc_dcred = TLP_DCRED_W'(in_desc_i.rx_dcred);
     if (marker_link) begin
@@ -599,10 +598,6 @@ module tls_credit
   a_begin_outside_reset :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rst_begin_i |-> !port_rst_i)
   else $error("tls_credit: reset condition reported while the port is in reset");
-
-  a_marker_link_free :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) marker_link |-> !marker_waiting_q)
-  else $error("tls_credit: reset marker linked while the previous one waits for port 0");
 
   if (!MARKER_EN) begin : g_no_marker
     a_upstream_no_marker :

@@ -33,7 +33,6 @@ module tls_pm
     input  logic                                consume_valid_i,
     input  tls_consume_t                        consume_i,
     output logic                                pme_to_ack_req_o,
-    output logic           [NUM_PORTS-1:1]      marker_stale_o,
     output logic           [NUM_PORTS-1:0]      eg_hold_o,
     output logic           [NUM_PORTS-1:0]      port_rst_o,
     output logic           [NUM_PORTS-1:0]      rst_begin_o,
@@ -202,24 +201,19 @@ module tls_pm
   end
 
   // PME_TO_ACK COLLECTION
-  // A copy may be linked a few cycles after routing saw its port live. A port that is no longer
-  // live at the link drops the copy unsent, and its reset marker may already be queued, so it
-  // owes nothing.
-  logic [NUM_PORTS-1:1] turn_off_owed;
-
-  assign turn_off_owed = turn_off_mask_i & port_live_o[NUM_PORTS-1:1];
-
+  // Port 0's buffer queues a copy only for ports live when it takes the PME_Turn_Off, so every
+  // port in the link's mask owes. One whose reset condition appears in the link cycle has its
+  // copy queued as well, and its reset marker answers for it.
   tls_pm_ack #(
       .CFG(CFG)
   ) u_ack (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .turn_off_valid_i(turn_off_valid_i),
-      .turn_off_mask_i (turn_off_owed),
+      .turn_off_mask_i (turn_off_mask_i),
       .marker_link_i   (marker_link_i),
       .consume_valid_i (consume_valid_i),
       .consume_i       (consume_i),
-      .marker_stale_o  (marker_stale_o),
       .pme_to_ack_req_o(pme_to_ack_req_o)
   );
 

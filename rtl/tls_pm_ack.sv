@@ -8,11 +8,10 @@ module tls_pm_ack
     input logic clk_i,
     input logic rst_ni,
     input logic turn_off_valid_i,  // PME_Turn_Off from port 0 linked or dropped
-    input logic [NUM_PORTS-1:1] turn_off_mask_i,  // live downstream ports given a copy
+    input logic [NUM_PORTS-1:1] turn_off_mask_i,  // downstream ports given a copy
     input logic [NUM_PORTS-1:1] marker_link_i,  // reset marker linked toward port 0
     input logic consume_valid_i,
     input tls_consume_t consume_i,
-    output logic [NUM_PORTS-1:1] marker_stale_o,  // held marker answers no copy
     output logic pme_to_ack_req_o
 );
 
@@ -63,8 +62,6 @@ module tls_pm_ack
       end
     end
   end
-
-  assign marker_stale_o = stale_q;
 
   // OWED ANSWERS
   // A copy given in the cycle an older answer of the same port is consumed still owes. Every

@@ -75,7 +75,6 @@ module tls_switch
   logic        [NUM_PORTS-1:0]              port_rst;
   logic        [NUM_PORTS-1:0]              port_live;
   logic        [NUM_PORTS-1:0]              rst_begin;
-  logic        [NUM_PORTS-1:0]              marker_stale;
   logic        [NUM_PORTS-1:0]              marker_owed;
   logic        [NUM_PORTS-1:0]              upsize_busy;
   logic        [NUM_PORTS-1:0]              ingress_busy;
@@ -350,8 +349,8 @@ module tls_switch
         .rst_ni            (core_rst_n),
         .port_rst_i        (port_rst[p]),
         .rst_begin_i       (rst_begin[p]),
-        .marker_stale_i    (marker_stale[p]),
         .marker_owed_o     (marker_owed[p]),
+        .port_live_i       (port_live),
         .in_valid_i        (ing_valid[p]),
         .in_ready_o        (ing_ready[p]),
         .in_word_i         (ing_word[p]),
@@ -549,8 +548,7 @@ module tls_switch
     assign marker_link[p] = link_valid[p] && link[p].info.marker;
   end
 
-  assign turn_off_valid  = link_valid[0] && link[0].info.turn_off;
-  assign marker_stale[0] = 1'b0;
+  assign turn_off_valid = link_valid[0] && link[0].info.turn_off;
 
   tls_pm #(
       .CFG(CFG)
@@ -583,7 +581,6 @@ module tls_switch
       .consume_valid_i (consume_valid),
       .consume_i       (consume),
       .pme_to_ack_req_o(pme_to_ack_req),
-      .marker_stale_o  (marker_stale[NUM_PORTS-1:1]),
       .eg_hold_o       (eg_hold),
       .port_rst_o      (port_rst),
       .rst_begin_o     (rst_begin),

@@ -108,8 +108,8 @@ module tb_tls_credit_bench
   logic rst_n;
   logic port_rst;
   logic rst_begin;
-  logic marker_stale;
   logic marker_owed_out;
+  logic [NUM_PORTS-1:0] port_live;
   logic in_valid;
   logic in_ready;
   tls_ing_word_t in_word;
@@ -155,8 +155,8 @@ module tb_tls_credit_bench
       .rst_ni            (rst_n),
       .port_rst_i        (port_rst),
       .rst_begin_i       (rst_begin),
-      .marker_stale_i    (marker_stale),
       .marker_owed_o     (marker_owed_out),
+      .port_live_i       (port_live),
       .in_valid_i        (in_valid),
       .in_ready_o        (in_ready),
       .in_word_i         (in_word),
@@ -335,6 +335,7 @@ module tb_tls_credit_bench
   int unsigned n_markers;
   int unsigned n_markers_merged;
   int unsigned n_markers_renewed;
+  int unsigned n_turn_off_cut;
   int unsigned n_fills;
   int unsigned tlp_ids;
 
@@ -765,6 +766,8 @@ module tb_tls_credit_bench
           exp_link.rel_left++;
         end
       end
+      // A PME_Turn_Off whose every port left live goes nowhere and is freed once written.
+      try_retire(exp_link);
     end else if (exp_turn_off != null) begin
       if (!link_valid) fail_now($sformatf("missing link of dropped PME_Turn_Off %0d", exp_turn_off.id));
       if (link.src != tls_port_t'(PORT)) fail_now("link source");
@@ -927,6 +930,15 @@ module tb_tls_credit_bench
       if (in_word.data != t.words[cur_idx]) fail_now("bench framing");
       c = int'(t.desc.rx_cls);
       if (cur_idx == 0) begin
+        // A PME_Turn_Off copy goes only to the ports live when its first word is taken.
+        if (t.desc.info.turn_off) begin
+          for (int e = 0; e < NUM_PORTS; e++) begin
+            if (!port_live[e]) t.desc.egress_mask[e] = 1'b0;
+          end
+          if (t.desc.info.action == ACT_FORWARD && t.desc.egress_mask != in_desc.egress_mask) begin
+            n_turn_off_cut++;
+          end
+        end
         t.started = 1'b1;
         t.ovf = !fits(t);
         t.counted = !t.ovf;
@@ -1018,16 +1030,15 @@ module tb_tls_credit_bench
     end
 
     // reset markers
-    // The need for a marker is decided when the reset condition appears. A marker still owed or
-    // waiting for port 0 stands for the new reset as well, unless it is stale.
+    // The need for a marker is decided when the reset condition appears. Only a marker still
+    // owed stands for the new reset as well.
     if (PORT != 0) begin
       if (rst_begin) begin
-        marker_due_model = !(marker_owed || (marker_tlp != null && marker_tlp.rel_left != 0)) ||
-            marker_stale;
-        if (!marker_due_model) n_markers_merged++;
-        if (marker_due_model && (marker_owed || marker_tlp != null)) n_markers_renewed++;
+        marker_due_model = !marker_owed;
       end
       if (port_rst && !port_rst_q) begin
+        if (!marker_due_model) n_markers_merged++;
+        if (marker_due_model && (marker_owed || marker_tlp != null)) n_markers_renewed++;
         if (marker_due_model) begin
           marker_owed = 1'b1;
           marker_due  = cycle + FREE_LAG;
@@ -1323,6 +1334,7 @@ module tb_tls_credit_bench
   always @(negedge clk_i) begin
     logic [1:0] busy_before;
     fc_out_ready = pct(60) && !(open_seen && cycle < open_cycle + 8 && stall_updates);
+    port_live = (mode == MODE_RANDOM && pct(20)) ? NUM_PORTS'(rnd(1 << NUM_PORTS)) : '1;
     drive_ingress();
     #1;
     busy_before = bank_busy;
@@ -1496,16 +1508,26 @@ module tb_tls_credit_bench
       port_reset(2);
       wait_cycles(FREE_LAG + 8);
       if (marker_tlp == null) fail_now("no marker after a reset with the buffer full");
-      // The marker cannot leave while the egress is held, so a second reset adds none, but a
-      // third one with the held marker stale owes a marker that waits for its entry.
+      // The marker cannot leave while the egress is held, so a second reset owes one that waits
+      // for the marker entry, and a third one beginning meanwhile adds none, even when the owed
+      // marker is linked before the third reset takes effect.
       port_reset(1);
       wait_cycles(FREE_LAG + 8);
-      if (n_markers_merged == 0) fail_now("second reset behind a waiting marker not merged");
-      port_reset(1, 1'b1);
+      if (n_markers_renewed == 0) fail_now("reset behind a waiting marker owes none");
+      if (!marker_owed || marker_owed_out !== 1'b1) fail_now("second marker not owed");
+      @(negedge clk_i);
+      rst_begin = 1'b1;
+      @(negedge clk_i);
+      rst_begin = 1'b0;
+      egress_pause = 1'b0;
+      while (marker_owed) @(negedge clk_i);
+      repeat (2) @(negedge clk_i);
+      port_rst = 1'b1;
+      n_port_rst++;
+      @(negedge clk_i);
+      port_rst = 1'b0;
       wait_cycles(FREE_LAG + 8);
-      if (n_markers_renewed == 0) fail_now("reset behind a stale marker owes none");
-      if (!marker_owed) fail_now("renewed marker linked before the stale one left");
-      if (marker_owed_out !== 1'b1) fail_now("renewed marker not shown as owed");
+      if (n_markers_merged == 0) fail_now("reset behind an owed marker not merged");
     end
     $display("port %0d: fill %0d holds %0d of %0d chunks with every header credit used", PORT,
              kind, held, CHUNKS);
@@ -1521,15 +1543,12 @@ module tb_tls_credit_bench
     rst_n = 1'b1;
   endtask
 
-  // The condition appears, the port drains for a few cycles, and then it is held in reset. The
-  // stale flag stands for a PME_Turn_Off given to the port after its held marker was linked.
-  task automatic port_reset(int unsigned cycles, bit stale = 1'b0);
+  // The condition appears, the port drains for a few cycles, and then it is held in reset.
+  task automatic port_reset(int unsigned cycles);
     @(negedge clk_i);
     rst_begin = 1'b1;
-    marker_stale = stale;
     @(negedge clk_i);
     rst_begin = 1'b0;
-    marker_stale = 1'b0;
     repeat (rnd(DRAIN_CYCLES)) @(negedge clk_i);
     port_rst = 1'b1;
     n_port_rst++;
@@ -1556,7 +1575,7 @@ module tb_tls_credit_bench
     rst_n = 1'b0;
     port_rst = 1'b0;
     rst_begin = 1'b0;
-    marker_stale = 1'b0;
+    port_live = '1;
     in_valid = 1'b0;
     in_word = '0;
     in_desc = '0;
@@ -1621,7 +1640,7 @@ module tb_tls_credit_bench
     if (PORT != 0) begin
       for (int i = 0; i < 12; i++) begin
         wait_cycles(200 + rnd(400));
-        port_reset(1 + rnd(4), rnd(2) == 1);
+        port_reset(1 + rnd(4));
       end
       wait_cycles(2000);
     end
@@ -1629,11 +1648,11 @@ module tb_tls_credit_bench
     wait_cycles(6000);
     quiesce_and_check("final traffic");
     $display(
-        "port %0d: %0d TLPs (%0d stored, %0d dropped, %0d overflow, %0d replays), %0d reads, %0d holds, %0d aborted, %0d port resets, %0d markers (%0d merged, %0d renewed), %0d fills, %0d updates, %0d multi-release cycles, %0d stalls",
+        "port %0d: %0d TLPs (%0d stored, %0d dropped, %0d overflow, %0d replays), %0d reads, %0d holds, %0d aborted, %0d port resets, %0d markers (%0d merged, %0d renewed), %0d PME_Turn_Off copies cut, %0d fills, %0d updates, %0d multi-release cycles, %0d stalls",
         PORT, n_tlps, n_stored, n_dropped, n_ovf, n_replays, n_reads, n_holds, n_aborted,
-        n_port_rst, n_markers, n_markers_merged, n_markers_renewed, n_fills, n_fc_out, n_multi_release, n_stalls);
+        n_port_rst, n_markers, n_markers_merged, n_markers_renewed, n_turn_off_cut, n_fills, n_fc_out, n_multi_release, n_stalls);
     if (n_ovf == 0 || n_reads == 0 || n_aborted == 0 || n_multi_release == 0 || n_replays == 0 ||
-        n_fills != 3) begin
+        n_fills != 3 || n_turn_off_cut == 0) begin
       fail_now("a stimulus class never occurred");
     end
     if (PORT != 0 && (n_holds == 0 || n_port_rst == 0 || n_markers == 0)) begin
