@@ -327,4 +327,4 @@ downsizer and its mutated copy, which compares every output the handshakes
 qualify (the transmit fields only while ``out_valid_o`` is high) and passes
 with ``abc pdr``. The script runs such a proof for a row that has one and
 survives its test. Rows whose line the RTL no longer holds have left the
-table and newer draws take their place (m31, m32 and m34).
+table and newer draws take their place (m32, m34 and m35).
