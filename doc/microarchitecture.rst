@@ -198,9 +198,9 @@ entry is back, at least three cycles later, so a port has at most one marker
 in flight.
 
 While a marker is owed, ``fc_init_ready_o`` stays low and ``marker_owed_o``
-keeps the port out of live in ``tls_pm``. The second point matters for
-PME_Turn_Off: a copy given to the port in that window would otherwise be
-answered by a marker whose reset began before the copy.
+keeps the port out of live in ``tls_pm``. The second matters for
+PME_Turn_Off, because a copy given to the port in that window would otherwise
+be answered by a marker whose reset began before the copy.
 
 Buffer reads
 ------------
@@ -482,7 +482,7 @@ collections that complete while port 0 lacks them share one PME_TO_Ack.
 
 A port has at most one marker in flight (Reset marker above). A copy given
 to the port while its marker is in flight, or in the cycle the marker is
-linked, makes that marker stale: its reset began before the copy, so
+linked, makes that marker stale. Its reset began before the copy, so
 consuming it clears nothing. Only the ports whose owes bits the copy sets are
 affected. If the port resets again, its next marker answers the copy.
 
