@@ -88,6 +88,8 @@ module tls_switch
   logic        [NUM_PORTS-1:0]              dp_clk_en;
   logic        [NUM_PORTS-1:0]              port_rst;
   logic        [NUM_PORTS-1:0]              port_live;
+  logic        [NUM_PORTS-1:0]              rst_begin;
+  logic        [NUM_PORTS-1:0]              marker_owed;
   logic        [NUM_PORTS-1:0]              upsize_busy;
   logic        [NUM_PORTS-1:0]              ingress_busy;
   logic        [NUM_PORTS-1:0]              raw_rx_valid;
@@ -360,6 +362,9 @@ module tls_switch
         .clk_i             (clk_i),
         .rst_ni            (core_rst_n),
         .port_rst_i        (port_rst[p]),
+        .rst_begin_i       (rst_begin[p]),
+        .marker_owed_o     (marker_owed[p]),
+        .port_live_i       (port_live),
         .in_valid_i        (ing_valid[p]),
         .in_ready_o        (ing_ready[p]),
         .in_word_i         (ing_word[p]),
@@ -586,11 +591,13 @@ module tls_switch
       .turn_off_valid_i(turn_off_valid),
       .turn_off_mask_i (link[0].egress_mask[NUM_PORTS-1:1]),
       .marker_link_i   (marker_link),
+      .marker_owed_i   (marker_owed),
       .consume_valid_i (consume_valid),
       .consume_i       (consume),
       .pme_to_ack_req_o(pme_to_ack_req),
       .eg_hold_o       (eg_hold),
       .port_rst_o      (port_rst),
+      .rst_begin_o     (rst_begin),
       .port_live_o     (port_live),
       .dp_clk_en_o     (dp_clk_en)
   );
