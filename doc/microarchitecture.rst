@@ -11,19 +11,20 @@ in the interface specification (``interface.rst``).
 Units
 -----
 
-==================  ===========  ====================================================
-Unit                Instances    Job
-==================  ===========  ====================================================
-tls_xbar_upsize     per dn port  pairs 128-bit receive beats into 256-bit words
-tls_ingress         per port     word-0 decode, checks, routing, descriptor
-tls_credit          per port     header store, payload chunks, free lists, credits
-tls_order           per egress   linked-list queues per source and class, eligibility
-tls_xbar            one          arbitration, read scheduling, crossbar, output FIFOs
-tls_xbar_downsize   per dn port  splits 256-bit words into 128-bit transmit beats
-tls_cfg             one          Type 1 configuration space of every bridge
-tls_msg             one          completions built by the switch, generated messages, MSI
-tls_pm              one          link power, port resets, clock enables
-==================  ===========  ====================================================
+====================  ===========  ====================================================
+Unit                  Instances    Job
+====================  ===========  ====================================================
+tls_xbar_upsize       per dn port  pairs 128-bit receive beats into 256-bit words
+tls_xbar_early_fail   per port     receive failures on their way to the source buffer
+tls_ingress           per port     word-0 decode, checks, routing, descriptor
+tls_credit            per port     header store, payload chunks, free lists, credits
+tls_order             per egress   linked-list queues per source and class, eligibility
+tls_xbar              one          arbitration, read scheduling, crossbar, output FIFOs
+tls_xbar_downsize     per dn port  splits 256-bit words into 128-bit transmit beats
+tls_cfg               one          Type 1 configuration space of every bridge
+tls_msg               one          completions built by the switch, generated messages, MSI
+tls_pm                one          link power, port resets, clock enables
+====================  ===========  ====================================================
 
 Conventions
 -----------
@@ -205,6 +206,29 @@ The scheduler issues a read only when:
 Word 0 of a TLP that is still arriving at a port that is closing for a reset
 (``eg_drain_i`` of that port high) is not read, so no egress starts a TLP that
 the reset will cut off. An egress that started it earlier ends it poisoned.
+Word 0 of a TLP still arriving is also not read while ``fail_ahead`` of its
+port is high (below).
+
+A failure reaches ``aborted_o`` only after the failing word has passed the
+upsizer, the ingress skid and the three ingress stages, which is four cycles or
+more after the receive edge took it. ``tls_xbar_early_fail`` gives the egresses
+an earlier notice. Per port it keeps two counts, from the receive edge to the
+buffer input: TLPs whose first beat was taken at the edge and whose word 0 the
+buffer has not taken yet, and last beats taken with the RX error flag that the
+buffer has not taken yet. Both are registered, so they act from the cycle after
+the edge took the beat.
+
+* ``fail_ahead`` is high while the second count is nonzero.
+* ``fail_writing`` is high when, in addition, the first count is zero. Every
+  TLP started at the edge then has its word 0 in the buffer, so the failed beat
+  belongs to the entry being written (``wr_entry_o``), and the egresses treat
+  that entry as aborted.
+
+When a failed TLP's word 0 is still on its way as well, ``fail_writing`` stays
+low. No egress has read that TLP, and ``fail_ahead`` keeps its word 0 from
+being read until ``aborted_o`` shows the failure. A received length that
+differs from the header is found by the ingress only, and reaches the
+egresses through ``aborted_o``.
 
 ``bank_busy_o`` does not depend on ``rd_valid_i``. At port 0 the writer takes
 its bank whenever it has a payload word, so ``bank_busy_o`` shows that bank.
@@ -308,11 +332,18 @@ cycle. Its words leave in order, and the last word's dword count is
 ``cpl_req_word_o[e]`` with ``cpl_status_o[e]`` and sends ``cpl_word_i[e]``
 instead (four dwords with data, three without).
 
-* A head whose entry is aborted before it starts is popped and released with
-  no credits.
-* A TLP whose entry is aborted after its first word left ends with a word
-  that has ``eop`` and the poison flag (``err`` of ``tls_beat_t``), and its
-  credits are refunded through ``eg_refund_*``.
+* A head whose entry is aborted before word 0 is read is popped and released
+  with no credits. That includes an entry that ``fail_writing`` marks, so no
+  egress starts reading a TLP once its failure is known.
+* A TLP whose entry is aborted after word 0 was read, but before its first
+  word was offered, is dropped. Its words are taken out of the output FIFO as
+  they reach the head, it is released, and its credits are refunded through
+  ``eg_refund_*``. Port 0 offers a word when it is at the FIFO head, and a
+  downstream port when its downsizer takes it. Nothing is read at that egress
+  until the dropped words are gone.
+* A TLP whose entry is aborted after its first word was offered ends with a
+  word that has ``eop`` and the poison flag (``err`` of ``tls_beat_t``), and
+  its credits are refunded through ``eg_refund_*``.
 * When ``eg_hold_i[e]`` is high no new TLP starts at egress e, and
   ``eg_wake_o[e]`` is high while an eligible head waits there.
 * When ``eg_drain_i[e]`` is high the egress pops P and Cpl heads and releases

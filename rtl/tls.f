@@ -23,6 +23,7 @@ rtl/tls_order_list.sv
 rtl/tls_order_source.sv
 rtl/tls_order.sv
 rtl/tls_xbar_rr.sv
+rtl/tls_xbar_early_fail.sv
 rtl/tls_xbar_arb.sv
 rtl/tls_xbar_sched.sv
 rtl/tls_xbar_egress.sv

@@ -77,6 +77,8 @@ module tls_switch
   logic        [NUM_PORTS-1:0]              upsize_busy;
   logic        [NUM_PORTS-1:0]              ingress_busy;
   logic        [NUM_PORTS-1:0]              raw_rx_valid;
+  logic        [NUM_PORTS-1:0]              rx_start;  // first beat taken at the edge
+  logic        [NUM_PORTS-1:0]              rx_fail;  // last beat taken with the RX error flag
   logic        [NUM_PORTS-1:0]              tx_mark;
   logic        [NUM_PORTS-1:0]              tx_mark_sent;
 
@@ -98,6 +100,8 @@ module tls_switch
           err: up_req_i.rx_err,
           data: up_req_i.rx_data
       };
+  assign rx_start[0] = rx_valid[0] && rx_ready[0] && up_req_i.rx_sop;
+  assign rx_fail[0] = rx_valid[0] && rx_ready[0] && up_req_i.rx_eop && up_req_i.rx_err;
   assign upsize_busy[0] = 1'b0;
   assign tx_ready[0] = up_req_i.tx_ready && edge_open[0];
   assign tx_mark_sent[0] = 1'b0;  // port 0 holds back no request
@@ -145,6 +149,10 @@ module tls_switch
     assign edge_open[P] = up_open && port_live[P];
 
     assign raw_rx_valid[P] = dn_req_i[d].rx_valid;
+    assign rx_start[P] = dn_req_i[d].rx_valid && edge_credited[P] && dn_rx_ready
+        && dn_req_i[d].rx_sop;
+    assign rx_fail[P] = dn_req_i[d].rx_valid && edge_credited[P] && dn_rx_ready
+        && dn_req_i[d].rx_eop && dn_req_i[d].rx_err;
 
     tls_xbar_upsize u_upsize (
         .clk_i        (dp_clk[P]),
@@ -304,6 +312,8 @@ module tls_switch
   tls_credit_use_t [NUM_PORTS-1:0] eg_refund;
   logic [NUM_PORTS-1:0] buf_holds;
   logic [NUM_PORTS-1:0] fc_pending;
+  logic [NUM_PORTS-1:0] fail_ahead;
+  logic [NUM_PORTS-1:0] fail_writing;
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     logic [NUM_PORTS-1:0] rel_to_port;
@@ -382,6 +392,18 @@ module tls_switch
         .err_o             (buf_err[p]),
         .holds_o           (buf_holds[p]),
         .fc_pending_o      (fc_pending[p])
+    );
+
+    tls_xbar_early_fail u_early_fail (
+        .clk_i       (clk_i),
+        .rst_ni      (core_rst_n),
+        .port_rst_i  (port_rst[p]),
+        .rx_start_i  (rx_start[p]),
+        .rx_fail_i   (rx_fail[p]),
+        .buf_start_i (ing_valid[p] && ing_ready[p] && ing_word[p].sop),
+        .buf_fail_i  (ing_valid[p] && ing_ready[p] && ing_word[p].eop && ing_word[p].rx_err),
+        .ahead_o     (fail_ahead[p]),
+        .writing_o   (fail_writing[p])
     );
   end
 
@@ -470,6 +492,8 @@ module tls_switch
       .wr_entry_i        (wr_entry),
       .wr_words_i        (wr_words),
       .aborted_i         (aborted),
+      .fail_ahead_i      (fail_ahead),
+      .fail_writing_i    (fail_writing),
       .rel_valid_o       (rel_valid),
       .rel_o             (rel),
       .relink_valid_o    (relink_valid),

@@ -26,6 +26,8 @@ module tls_xbar
     input tls_entry_t [NUM_PORTS-1:0] wr_entry_i,
     input tls_widx_t [NUM_PORTS-1:0] wr_words_i,
     input tls_entry_map_t [NUM_PORTS-1:0] aborted_i,
+    input logic [NUM_PORTS-1:0] fail_ahead_i,  // per source, failed last beat not yet stored
+    input logic [NUM_PORTS-1:0] fail_writing_i,  // and owned by the entry being written
     output logic [NUM_PORTS-1:0] rel_valid_o,  // per egress
     output tls_release_t [NUM_PORTS-1:0] rel_o,
     output logic [NUM_PORTS-1:0] relink_valid_o,  // per source, into the queues of its own egress
@@ -166,6 +168,8 @@ module tls_xbar
         .wr_entry_i     (wr_entry_i),
         .wr_words_i     (wr_words_i),
         .aborted_i      (aborted_i),
+        .fail_ahead_i   (fail_ahead_i),
+        .fail_writing_i (fail_writing_i),
         .src_closed_i   (eg_drain_i),
         .rel_valid_o    (own_rel_valid[e]),
         .rel_o          (own_rel[e]),

@@ -33,6 +33,8 @@ module tls_xbar_egress
     input  tls_entry_t      [NUM_PORTS-1:0] wr_entry_i,
     input  tls_widx_t       [NUM_PORTS-1:0] wr_words_i,
     input  tls_entry_map_t  [NUM_PORTS-1:0] aborted_i,
+    input  logic            [NUM_PORTS-1:0] fail_ahead_i,     // failed last beat not yet stored
+    input  logic            [NUM_PORTS-1:0] fail_writing_i,   // owned by the entry being written
     input  logic            [NUM_PORTS-1:0] src_closed_i,     // source ports closing or in reset
     output logic                            rel_valid_o,
     output tls_release_t                    rel_o,
@@ -67,6 +69,9 @@ module tls_xbar_egress
   localparam bit HOLDS_NP = (PORT != 0);
   // Marked words in the FIFO, the read stages and the downsizer, plus one sent-pulse stage
   localparam int unsigned NP_WAIT = DEPTH + 2;
+  // Port 0 offers the FIFO head directly, a downstream port only once its downsizer takes it.
+  localparam bit HEAD_OFFERED = (PORT == 0);
+  localparam int unsigned SOP_W = $clog2(DEPTH + 3);
 
   // One TLP granted to this egress
   typedef struct packed {
@@ -136,7 +141,8 @@ module tls_xbar_egress
   // word waits until the entry is finished, because a TLP that arrives longer than its header
   // must still end poisoned.
   // A TLP still arriving at a port that closes for a reset will be cut off, so its word 0 is
-  // not read from then on and no egress starts it.
+  // not read from then on and no egress starts it. The same holds while a failed last beat is
+  // on its way to that buffer, because until it arrives the failing TLP cannot be told apart.
   function automatic logic word_written(logic active, tls_entry_t wr_entry, tls_widx_t wr_words,
                                         tls_entry_t entry, tls_widx_t widx, logic last,
                                         logic closed);
@@ -149,6 +155,9 @@ module tls_xbar_egress
   tls_entry_t     aux_entry;
   tls_entry_map_t cur_map;
   tls_entry_map_t aux_map;
+  logic           cur_fail_early;
+  logic           aux_fail_early;
+  logic [NUM_PORTS-1:0] word0_hold;
   logic           cur_abort_seen;
   logic           aux_abort_seen;
   logic           cur_stay_ok;
@@ -165,15 +174,20 @@ module tls_xbar_egress
       ((start_info_i.action != ACT_FORWARD) || (start_info_i.nwords <= tls_widx_t'(1))) :
       (next_q.last_widx == '0);
 
+  assign word0_hold = src_closed_i | fail_ahead_i;
+
   always_comb begin
     cur_map = '0;
     aux_map = '0;
+    cur_fail_early = 1'b0;
+    aux_fail_early = 1'b0;
     cur_stay_ok = 1'b0;
     cur_adv_ok = 1'b0;
     aux_ok = 1'b0;
     for (int s = 0; s < NUM_PORTS; s++) begin
       if (cur_q.src == tls_port_t'(s)) begin
         cur_map = aborted_i[s];
+        cur_fail_early = fail_writing_i[s] && wr_active_i[s] && (wr_entry_i[s] == cur_q.entry);
         cur_stay_ok = word_written(
           wr_active_i[s],
           wr_entry_i[s],
@@ -181,7 +195,7 @@ module tls_xbar_egress
           cur_q.entry,
           cur_q.widx,
           cur_q.widx == cur_q.last_widx,
-          src_closed_i[s]
+          word0_hold[s]
         );
         cur_adv_ok = word_written(
           wr_active_i[s],
@@ -190,17 +204,18 @@ module tls_xbar_egress
           cur_q.entry,
           cur_q.widx + 1'b1,
           cur_q.widx + 1'b1 == cur_q.last_widx,
-          src_closed_i[s]
+          word0_hold[s]
         );
       end
       if (aux_src == tls_port_t'(s)) begin
         aux_map = aborted_i[s];
+        aux_fail_early = fail_writing_i[s] && wr_active_i[s] && (wr_entry_i[s] == aux_entry);
         aux_ok = word_written(wr_active_i[s], wr_entry_i[s], wr_words_i[s], aux_entry, '0,
-                              aux_single, src_closed_i[s]);
+                              aux_single, word0_hold[s]);
       end
     end
-    cur_abort_seen = cur_map[cur_q.entry];
-    aux_abort_seen = aux_map[aux_entry];
+    cur_abort_seen = cur_map[cur_q.entry] || cur_fail_early;
+    aux_abort_seen = aux_map[aux_entry] || aux_fail_early;
   end
 
   // CURRENT TLP
@@ -228,6 +243,29 @@ module tls_xbar_egress
   tls_release_t             proxy_q;
   tls_port_t                proxy_owner_q;
 
+  // UNOFFERED FIRST WORDS
+  // A TLP that fails before its first word is offered is taken back out of the stream instead
+  // of being poisoned, so no egress starts a TLP that has already failed. Its first word is the
+  // newest one not yet past the FIFO output, and nothing is read behind it until it is gone.
+  logic       [SOP_W-1:0] sops_q;  // first words read and not yet past the FIFO output
+  logic                   head_shown_q;  // port 0 offered the FIFO head last cycle
+  logic                   head_valid;
+  logic                   head_sop;
+  logic                   head_pop;
+  logic                   cur_sop_out;
+  logic                   cur_hide;
+  logic                   hide_head;
+  logic                   drop_head;
+  logic                   discard_q;
+  logic                   dropping_q;  // the dropped TLP's first word is gone
+  tls_widx_t              discard_left_q;  // its words still to drop
+
+  assign cur_sop_out = (sops_q == '0) || (head_shown_q && head_sop && (sops_q == SOP_W'(1)));
+  assign cur_hide = cur_stream && cur_q.aborted && cur_q.started && !drain_q && !cur_sop_out;
+  assign hide_head = cur_hide && head_valid && head_sop && (sops_q == SOP_W'(1));
+  assign drop_head = discard_q && head_valid
+      && (dropping_q || (head_sop && (sops_q == SOP_W'(1))));
+
   // Reads in flight count against the FIFO, so a granted read always finds space.
   assign room = (32'(fifo_count) + 32'(flight_q.valid) + 32'(x_valid_q)) < DEPTH;
 
@@ -236,7 +274,7 @@ module tls_xbar_egress
   assign cur_quick = cur_q.valid && !cur_q.msg && !cur_stream;
   assign terminate = cur_stream && (cur_q.aborted || drain_q);
   assign drop_now = terminate && !cur_q.started;
-  assign inject_msg = cur_q.valid && cur_q.msg && room;
+  assign inject_msg = cur_q.valid && cur_q.msg && room && !discard_q;
 
   // HELD-BACK REQUESTS
   // A non-posted request whose last word is read before its first beat has left waits here.
@@ -309,20 +347,21 @@ module tls_xbar_egress
 
   // While held requests are flushed after a reset, no request is read that could join them.
   assign req_valid_o = cur_stream && !terminate && cur_q.word_ok && room && !cur_blocked
-      && !(HOLDS_NP && np_forward && flush_q);
+      && !discard_q && !(HOLDS_NP && np_forward && flush_q);
   assign req_src_o = cur_q.src;
   assign req_o = '{entry: cur_q.entry, widx: cur_q.widx};
 
-  assign inject_poison = terminate && cur_q.started && room && !cur_unsent && !cur_blocked;
+  assign inject_poison = terminate && cur_q.started && room && !cur_unsent && !cur_blocked
+      && !cur_hide;
   assign last_read = gnt_i && (cur_q.widx == cur_q.last_widx);
-  assign cur_ends = cur_quick || drop_now || inject_poison || cur_unsent || last_read;
+  assign cur_ends = cur_quick || drop_now || inject_poison || cur_unsent || last_read || cur_hide;
   assign cur_done = (cur_ends && !cur_blocked) || inject_msg;
   assign relink_now = cur_ends && !cur_blocked && cur_relink;
   assign held_push = cur_ends && !cur_blocked && cur_hold_back;
   assign release_now = (cur_ends && !cur_blocked && !cur_relink && !cur_q.relinked
       && !cur_hold_back) || held_release;
   assign proxy_now = cur_ends && !cur_blocked && cur_q.relinked;
-  assign refund_now = ((drop_now && !cur_blocked) || inject_poison) && !drain_q;
+  assign refund_now = (((drop_now || cur_hide) && !cur_blocked) || inject_poison) && !drain_q;
   assign consume_now = TAKES_CONSUME && cur_quick && !cur_q.drop && !cur_q.aborted
       && (cur_q.action == ACT_CONSUME);
 
@@ -602,15 +641,50 @@ module tls_xbar_egress
       .push_i     (x_valid_q),
       .push_data_i(push_word),
       .full_o     (fifo_full),
-      .pop_i      (tx_ready_i && !fifo_empty),
+      .pop_i      (head_pop),
       .pop_data_o (pop_word),
       .empty_o    (fifo_empty),
       .count_o    (fifo_count)
   );
 
+  assign head_valid = !fifo_empty;
+  assign head_sop   = pop_word.beat.sop;
+  assign head_pop   = (tx_valid_o && tx_ready_i) || drop_head;
   assign tx_beat_o  = pop_word.beat;
   assign tx_mark_o  = pop_word.mark;
-  assign tx_valid_o = !fifo_empty;
+  assign tx_valid_o = head_valid && !hide_head && !drop_head;
+
+  // DROP OF A FAILED TLP
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sops_q         <= '0;
+      head_shown_q   <= 1'b0;
+      discard_q      <= 1'b0;
+      dropping_q     <= 1'b0;
+      discard_left_q <= '0;
+    end else if (clear) begin
+      sops_q         <= '0;
+      head_shown_q   <= 1'b0;
+      discard_q      <= 1'b0;
+      dropping_q     <= 1'b0;
+      discard_left_q <= '0;
+    end else begin
+      sops_q <= sops_q + SOP_W'(flight_d.valid && flight_d.sop) - SOP_W'(head_pop && head_sop);
+      head_shown_q <= HEAD_OFFERED && tx_valid_o && !tx_ready_i;
+      if (cur_hide && !cur_blocked) begin
+        discard_q      <= 1'b1;
+        dropping_q     <= 1'b0;
+        discard_left_q <= cur_q.widx;
+      end else if (drop_head) begin
+        dropping_q     <= 1'b1;
+        discard_left_q <= discard_left_q - 1'b1;
+        if (discard_left_q == tls_widx_t'(1)) begin
+          discard_q  <= 1'b0;
+          dropping_q <= 1'b0;
+        end
+      end
+    end
+  end
 
   // BUSY
   // The downsizer has no busy output, so its word is tracked here to keep the clock running
@@ -633,7 +707,7 @@ module tls_xbar_egress
 
   assign busy_o = cur_q.valid || next_q.valid || flight_q.valid || x_valid_q || !fifo_empty
       || rel_valid_q || refund_valid_q || consume_valid_q || down_holds_q || relink_valid_q
-      || proxy_valid_q || !held_empty || sent_pulse_q || flush_q;
+      || proxy_valid_q || !held_empty || sent_pulse_q || flush_q || discard_q;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -713,11 +787,31 @@ module tls_xbar_egress
   assert property (@(posedge eg_clk_i) disable iff (!rst_ni || clear) x_valid_q |-> !fifo_full)
   else $error("tls_xbar_egress: output FIFO overflow");
 
+  // A downstream FIFO head not yet taken by the downsizer was never offered at the port.
   a_tx_stable :
   assert property (@(posedge eg_clk_i) disable iff (!rst_ni || clear)
-      tx_valid_o && !tx_ready_i |=> tx_valid_o && $stable(
+      tx_valid_o && !tx_ready_i |=> (tx_valid_o && $stable(
       tx_beat_o
-  ));
+  )) || (!HEAD_OFFERED && (hide_head || drop_head)));
+
+  a_offered_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear)
+      head_shown_q |-> !hide_head && !drop_head)
+  else $error("tls_xbar_egress: offered first word taken back");
+
+  a_drop_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cur_hide && !cur_blocked |-> !discard_q)
+  else $error("tls_xbar_egress: TLP dropped while an earlier one is still being dropped");
+
+  a_no_read_while_dropping :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) gnt_i || inject_msg |-> !discard_q);
+
+  a_first_words_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(sops_q) <= DEPTH + 2)
+  else $error("tls_xbar_egress: %0d first words counted in the stream", sops_q);
+
+  a_drop_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) discard_q |-> discard_left_q != '0);
 `endif
 
 endmodule

@@ -1293,9 +1293,8 @@ package tb_tls_model_pkg;
     endfunction
 
     // A TLP ended with tx_poison must be a failed one, at most once per egress, and this egress
-    // must have offered its first beat no later than the cycle after the failing beat was taken.
-    // That cycle counts as started because the failure taken with the beat can act only from
-    // the next cycle. Type bit 0 may differ after a Type 1 conversion, and EP is not compared.
+    // must have offered its first beat no later than the third cycle after the failing beat was
+    // taken. Type bit 0 may differ after a Type 1 conversion, and EP is not compared.
     function void observe_poisoned(int unsigned egress, tb_tlp t, longint unsigned first_cycle);
       int late = -1;
       foreach (failed[i]) begin
@@ -1306,7 +1305,7 @@ package tb_tls_model_pkg;
           if (((failed[i].dw[k] ^ t.dw[k]) & m) != 0) same = 0;
         end
         if (!same || failed_out[i][egress] || failed[i].src == egress) continue;
-        if (first_cycle > failed_cycle[i] + 1) begin
+        if (first_cycle > failed_cycle[i] + 3) begin
           late = i;
           continue;
         end
