@@ -212,23 +212,31 @@ port is high (below).
 A failure reaches ``aborted_o`` only after the failing word has passed the
 upsizer, the ingress skid and the three ingress stages, which is four cycles or
 more after the receive edge took it. ``tls_xbar_early_fail`` gives the egresses
-an earlier notice. Per port it keeps two counts, from the receive edge to the
-buffer input: TLPs whose first beat was taken at the edge and whose word 0 the
-buffer has not taken yet, and last beats taken with the RX error flag that the
-buffer has not taken yet. Both are registered, so they act from the cycle after
-the edge took the beat.
+an earlier notice. At the receive edge it applies the ingress rule for a failed
+TLP a second time: the last beat has the RX error flag, or the dwords received
+differ from the count that header dword 0 gives (Length if Fmt has data, plus
+three or four header dwords and one for TD). Per port it then keeps, in
+registers, what lies between the edge and the buffer input:
 
-* ``fail_ahead`` is high while the second count is nonzero.
-* ``fail_writing`` is high when, in addition, the first count is zero. Every
-  TLP started at the edge then has its word 0 in the buffer, so the failed beat
-  belongs to the entry being written (``wr_entry_o``), and the egresses treat
-  that entry as aborted.
+* the verdict of every last beat taken at the edge and not yet by the buffer,
+  oldest first. The buffer input pops one at each last word, and an assertion
+  checks it against that word's ``fail``;
+* the count of first beats taken at the edge whose word 0 the buffer has not
+  taken yet.
 
+``fail_ahead`` is high while a verdict on its way is failed. ``fail_writing``
+is high when, in addition, the count is zero. Every TLP started at the edge
+then has its word 0 in the buffer, so the failed beat belongs to the entry
+being written (``wr_entry_o``), and the egresses treat that entry as aborted.
 When a failed TLP's word 0 is still on its way as well, ``fail_writing`` stays
 low. No egress has read that TLP, and ``fail_ahead`` keeps its word 0 from
-being read until ``aborted_o`` shows the failure. A received length that
-differs from the header is found by the ingress only, and reaches the
-egresses through ``aborted_o``.
+being read until ``aborted_o`` shows the failure.
+
+With the failing last beat taken at the edge in cycle T, ``fail_writing`` is
+high in T+1 and the egress slot holding the entry is marked aborted in T+2.
+From T+2 a first word not yet offered is held back and dropped (Crossbar), so
+port 0 offers a failed TLP's first beat no later than T+1 and a downstream
+port, one downsizer stage later, no later than T+2.
 
 ``bank_busy_o`` does not depend on ``rd_valid_i``. At port 0 the writer takes
 its bank whenever it has a payload word, so ``bank_busy_o`` shows that bank.

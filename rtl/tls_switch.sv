@@ -77,8 +77,6 @@ module tls_switch
   logic        [NUM_PORTS-1:0]              upsize_busy;
   logic        [NUM_PORTS-1:0]              ingress_busy;
   logic        [NUM_PORTS-1:0]              raw_rx_valid;
-  logic        [NUM_PORTS-1:0]              rx_start;  // first beat taken at the edge
-  logic        [NUM_PORTS-1:0]              rx_fail;  // last beat taken with the RX error flag
   logic        [NUM_PORTS-1:0]              tx_mark;
   logic        [NUM_PORTS-1:0]              tx_mark_sent;
 
@@ -87,8 +85,17 @@ module tls_switch
   logic        [NUM_PORTS-1:0]              edge_open;
   logic        [NUM_PORTS-1:0]              edge_credited;
 
-  assign edge_open[0] = up_open;
+  assign edge_open[0]  = up_open;
   assign edge_credited = edge_open & fc_init_ready;
+
+  // RECEIVE EDGE
+  // Beats as the edge takes them, for the early failure check
+  logic         [NUM_PORTS-1:0]               rx_take;
+  logic         [NUM_PORTS-1:0]               rx_sop;
+  logic         [NUM_PORTS-1:0]               rx_eop;
+  logic         [NUM_PORTS-1:0]               rx_err;
+  logic         [NUM_PORTS-1:0][UP_DWC_W-1:0] rx_dw_count;
+  tls_hdr_dw0_t [NUM_PORTS-1:0]               rx_dw0;
 
   // UPSTREAM PORT EDGE
   assign rx_valid[0] = up_req_i.rx_valid && edge_credited[0];
@@ -100,8 +107,12 @@ module tls_switch
           err: up_req_i.rx_err,
           data: up_req_i.rx_data
       };
-  assign rx_start[0] = rx_valid[0] && rx_ready[0] && up_req_i.rx_sop;
-  assign rx_fail[0] = rx_valid[0] && rx_ready[0] && up_req_i.rx_eop && up_req_i.rx_err;
+  assign rx_take[0] = rx_valid[0] && rx_ready[0];
+  assign rx_sop[0] = up_req_i.rx_sop;
+  assign rx_eop[0] = up_req_i.rx_eop;
+  assign rx_err[0] = up_req_i.rx_err;
+  assign rx_dw_count[0] = up_req_i.rx_dw_count;
+  assign rx_dw0[0] = tls_hdr_dw0_t'(up_req_i.rx_data[31:0]);
   assign upsize_busy[0] = 1'b0;
   assign tx_ready[0] = up_req_i.tx_ready && edge_open[0];
   assign tx_mark_sent[0] = 1'b0;  // port 0 holds back no request
@@ -149,10 +160,12 @@ module tls_switch
     assign edge_open[P] = up_open && port_live[P];
 
     assign raw_rx_valid[P] = dn_req_i[d].rx_valid;
-    assign rx_start[P] = dn_req_i[d].rx_valid && edge_credited[P] && dn_rx_ready
-        && dn_req_i[d].rx_sop;
-    assign rx_fail[P] = dn_req_i[d].rx_valid && edge_credited[P] && dn_rx_ready
-        && dn_req_i[d].rx_eop && dn_req_i[d].rx_err;
+    assign rx_take[P] = dn_req_i[d].rx_valid && edge_credited[P] && dn_rx_ready;
+    assign rx_sop[P] = dn_req_i[d].rx_sop;
+    assign rx_eop[P] = dn_req_i[d].rx_eop;
+    assign rx_err[P] = dn_req_i[d].rx_err;
+    assign rx_dw_count[P] = UP_DWC_W'(dn_req_i[d].rx_dw_count);
+    assign rx_dw0[P] = tls_hdr_dw0_t'(dn_req_i[d].rx_data[31:0]);
 
     tls_xbar_upsize u_upsize (
         .clk_i        (dp_clk[P]),
@@ -395,15 +408,21 @@ module tls_switch
     );
 
     tls_xbar_early_fail u_early_fail (
-        .clk_i       (clk_i),
-        .rst_ni      (core_rst_n),
-        .port_rst_i  (port_rst[p]),
-        .rx_start_i  (rx_start[p]),
-        .rx_fail_i   (rx_fail[p]),
-        .buf_start_i (ing_valid[p] && ing_ready[p] && ing_word[p].sop),
-        .buf_fail_i  (ing_valid[p] && ing_ready[p] && ing_word[p].eop && ing_word[p].rx_err),
-        .ahead_o     (fail_ahead[p]),
-        .writing_o   (fail_writing[p])
+        .clk_i        (clk_i),
+        .rst_ni       (core_rst_n),
+        .port_rst_i   (port_rst[p]),
+        .rx_take_i    (rx_take[p]),
+        .rx_sop_i     (rx_sop[p]),
+        .rx_eop_i     (rx_eop[p]),
+        .rx_err_i     (rx_err[p]),
+        .rx_dw_count_i(rx_dw_count[p]),
+        .rx_dw0_i     (rx_dw0[p]),
+        .buf_take_i   (ing_valid[p] && ing_ready[p]),
+        .buf_sop_i    (ing_word[p].sop),
+        .buf_eop_i    (ing_word[p].eop),
+        .buf_fail_i   (ing_word[p].fail),
+        .ahead_o      (fail_ahead[p]),
+        .writing_o    (fail_writing[p])
     );
   end
 

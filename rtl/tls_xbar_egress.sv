@@ -151,19 +151,19 @@ module tls_xbar_egress
     return !arriving || ((widx < wr_words) && !last && !(closed && (widx == '0)));
   endfunction
 
-  tls_port_t      aux_src;
-  tls_entry_t     aux_entry;
-  tls_entry_map_t cur_map;
-  tls_entry_map_t aux_map;
-  logic           cur_fail_early;
-  logic           aux_fail_early;
-  logic [NUM_PORTS-1:0] word0_hold;
-  logic           cur_abort_seen;
-  logic           aux_abort_seen;
-  logic           cur_stay_ok;
-  logic           cur_adv_ok;
-  logic           aux_ok;
-  logic           aux_single;  // word 0 is the last word
+  tls_port_t                      aux_src;
+  tls_entry_t                     aux_entry;
+  tls_entry_map_t                 cur_map;
+  tls_entry_map_t                 aux_map;
+  logic                           cur_fail_early;
+  logic                           aux_fail_early;
+  logic           [NUM_PORTS-1:0] word0_hold;
+  logic                           cur_abort_seen;
+  logic                           aux_abort_seen;
+  logic                           cur_stay_ok;
+  logic                           cur_adv_ok;
+  logic                           aux_ok;
+  logic                           aux_single;  // word 0 is the last word
 
   // The second lookup serves the arbiter's choice when there is one, and the waiting slot
   // otherwise. The waiting slot is empty while a choice is pending, and selecting on the
@@ -247,24 +247,23 @@ module tls_xbar_egress
   // A TLP that fails before its first word is offered is taken back out of the stream instead
   // of being poisoned, so no egress starts a TLP that has already failed. Its first word is the
   // newest one not yet past the FIFO output, and nothing is read behind it until it is gone.
-  logic       [SOP_W-1:0] sops_q;  // first words read and not yet past the FIFO output
-  logic                   head_shown_q;  // port 0 offered the FIFO head last cycle
-  logic                   head_valid;
-  logic                   head_sop;
-  logic                   head_pop;
-  logic                   cur_sop_out;
-  logic                   cur_hide;
-  logic                   hide_head;
-  logic                   drop_head;
-  logic                   discard_q;
-  logic                   dropping_q;  // the dropped TLP's first word is gone
-  tls_widx_t              discard_left_q;  // its words still to drop
+  logic         [SOP_W-1:0] sops_q;  // first words read and not yet past the FIFO output
+  logic                     head_shown_q;  // port 0 offered the FIFO head last cycle
+  logic                     head_valid;
+  logic                     head_sop;
+  logic                     head_pop;
+  logic                     cur_sop_out;
+  logic                     cur_hide;
+  logic                     hide_head;
+  logic                     drop_head;
+  logic                     discard_q;
+  logic                     dropping_q;  // the dropped TLP's first word is gone
+  tls_widx_t                discard_left_q;  // its words still to drop
 
   assign cur_sop_out = (sops_q == '0) || (head_shown_q && head_sop && (sops_q == SOP_W'(1)));
   assign cur_hide = cur_stream && cur_q.aborted && cur_q.started && !drain_q && !cur_sop_out;
   assign hide_head = cur_hide && head_valid && head_sop && (sops_q == SOP_W'(1));
-  assign drop_head = discard_q && head_valid
-      && (dropping_q || (head_sop && (sops_q == SOP_W'(1))));
+  assign drop_head = discard_q && head_valid && (dropping_q || (head_sop && (sops_q == SOP_W'(1))));
 
   // Reads in flight count against the FIFO, so a granted read always finds space.
   assign room = (32'(fifo_count) + 32'(flight_q.valid) + 32'(x_valid_q)) < DEPTH;
