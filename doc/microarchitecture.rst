@@ -54,7 +54,8 @@ Each port has a gated datapath clock, ``dp_clk[p]``, enabled by
 ``tls_pm.dp_clk_en_o[p]``. The upsizer, the ingress and the downsizer run on
 it completely. ``tls_xbar`` runs its egress stream state and output FIFO on
 ``eg_clk_i[e]`` and its arbiters and read schedulers on ``clk_i``. Source
-buffers, queues, configuration and power management run on ``clk_i``.
+buffers, the early failure check, queues, configuration and power management
+run on ``clk_i``.
 
 The enable of port ``p`` is the OR of receive valid, ``upsize_busy``,
 ``ingress_busy``, ``queued``, ``eg_busy``, the 8-cycle drain before a port
