@@ -157,8 +157,12 @@ module tls_pm_port
             state_d = ST_L0;
           end
         end
+        // An exit from L0s made for L1 requests it in the cycle the link is back, to keep the
+        // upstream L1 bound.
         ST_EXIT: begin
-          if (back_in_l0) begin
+          if (back_in_l0 && l1_due) begin
+            state_d = ST_L1_REQ;
+          end else if (back_in_l0) begin
             state_d = ST_L0;
           end
         end
