@@ -30,7 +30,8 @@ Conventions
 
 * Every stream is valid/ready. A word moves in a cycle where both are high.
   Once valid is high, neither valid nor the data may change until the word
-  moves. Ready may depend on valid, never the other way round.
+  moves. Ready may depend on valid, never the other way round. The offer of
+  generated messages to egress 0 is the one exception (Internal source).
 * Resets are active low and asynchronous (``rst_ni``). ``port_rst_i`` is a
   synchronous clear of one downstream port and is held for as long as the
   port is in reset. No port accepts a transfer while it is in either reset.
@@ -412,12 +413,55 @@ states.
 
 Messages and MSI writes come from pending flags: one per port and severity
 for error messages, one for PME_TO_Ack, a change count per upstream INTx wire
-and one per port for MSI. A fixed priority picks one flag into the output
-register, whose word and ``msg_info`` stay stable until egress 0 takes them.
-The flag of the message in the register stays set until egress 0 takes it,
-so a later request of the same kind merges into that message. The MSI address and data are
-read from the bridge when the flag is picked. Every generated TLP is one
-word.
+and one per port for MSI. Each kind has a fixed place in the priority order
+of the interface specification, and the highest pending kind is loaded into
+the output register. The MSI address and data are read from the bridge at
+that load. Every generated TLP is one word.
+
+The output register is offered to egress 0 with a handshake that, unlike the
+streams, lets ``tls_msg`` withdraw an offer that has not been chosen:
+
+=================  =========  ===============================================
+Signal             Direction  Meaning
+=================  =========  ===============================================
+``msg_valid_o``    out        a message is offered on ``msg_word_o`` and
+                              ``msg_info_o``
+``msg_chosen_i``   in         egress 0 chose the offer in the previous cycle
+                              and grants or drops it in this one
+``msg_ready_i``    in         the grant, the message has begun
+=================  =========  ===============================================
+
+* An offer that is not granted is unchanged in the next cycle, whether it is
+  still offered or not.
+* While ``msg_chosen_i`` is high the offer stays valid. In any other cycle
+  ``msg_valid_o`` can be low with the register full, and the register loads
+  another message at the end of that cycle.
+* ``msg_ready_i`` is high only with ``msg_chosen_i``. The arbiter never
+  chooses the message in two cycles in a row, so a choice that is dropped
+  leaves a cycle in which the offer can be withdrawn.
+
+The kind in the output register keeps its pending flag until the grant, so a
+request of that kind while it waits merges into it. A request in the grant
+cycle sets the flag again, because the granted message has begun. Two
+PME_TO_Ack requests before the first is granted therefore give one message.
+
+When a kind of higher priority than the staged one becomes pending, the
+staged message is withdrawn in the next cycle in which it is not chosen, and
+the higher one is loaded. The comparison is registered, so a withdrawal costs
+one cycle with no offer and the priority logic stays off the arbiter's
+path. The order is fixed when egress 0 chooses a message: a request that
+reaches ``tls_msg`` in the cycle of the choice or later leaves after the
+chosen message.
+
+Each upstream INTx wire keeps the level last granted at egress 0 and the
+number of changes not yet granted, at most two. A change adds one, and a
+change that finds two leaves one, which cancels the oldest two. The next
+message of a wire always moves it away from the granted level, so a staged
+INTx message stays correct when changes are cancelled behind it and never
+needs a withdrawal for that reason. The grant flips the granted level and
+removes one change. A change reaches the count two cycles after egress 0
+consumes the downstream message that caused it, so a change consumed in
+either of the two cycles before a grant counts as coming after it.
 
 Power and resets
 ----------------

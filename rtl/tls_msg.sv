@@ -18,6 +18,7 @@ module tls_msg
     output tls_word_t msg_word_o,
     output tls_qinfo_t msg_info_o,
     input logic msg_ready_i,
+    input logic msg_chosen_i,  // egress 0 grants or drops the offered message in this cycle
     input logic consume_valid_i,
     input tls_consume_t consume_i,
     input logic [NUM_PORTS-1:0][2:0] err_report_i,
@@ -87,103 +88,182 @@ module tls_msg
       .level_o        (intx_level)
   );
 
+  // KINDS IN PRIORITY ORDER
+  // Every message kind has one bit, highest priority in bit 0: errors by severity (fatal first)
+  // and then by port, the PME_TO_Ack, INTx wires A to D, and MSI by port.
+  localparam int unsigned NUM_ERR_KINDS = NUM_SEVERITIES * NUM_PORTS;
+  localparam int unsigned ACK_KIND = NUM_ERR_KINDS;
+  localparam int unsigned INTX_BASE = ACK_KIND + 1;
+  localparam int unsigned MSI_BASE = INTX_BASE + NUM_WIRES;
+  localparam int unsigned NUM_KINDS = MSI_BASE + NUM_PORTS;
+
+  function automatic int unsigned err_kind(int unsigned port, int unsigned severity);
+    return (NUM_SEVERITIES - 1 - severity) * NUM_PORTS + port;
+  endfunction
+
   // PENDING MESSAGES
   logic [NUM_PORTS-1:0][NUM_SEVERITIES-1:0] err_pending_q;
+  logic [NUM_PORTS-1:0][NUM_SEVERITIES-1:0] err_pending_d;
   logic ack_pending_q;
-  logic [NUM_WIRES-1:0] intx_taken_q;  // wire levels last taken into the output register
-  logic [NUM_WIRES-1:0] intx_level_q;
-  logic [NUM_WIRES-1:0][1:0] intx_changes_q;  // changes not yet sent, at most two
-  logic [NUM_WIRES-1:0] intx_pending;
+  logic ack_pending_d;
   logic [NUM_PORTS-1:0] msi_pending_q;
+  logic [NUM_PORTS-1:0] msi_pending_d;
+  logic [NUM_WIRES-1:0] intx_sent_q;  // wire levels last granted at egress 0
+  logic [NUM_WIRES-1:0] intx_sent_d;
+  logic [NUM_WIRES-1:0] intx_level_q;
+  logic [NUM_WIRES-1:0][1:0] intx_changes_q;  // changes not yet granted, at most two
+  logic [NUM_WIRES-1:0][1:0] intx_changes_d;
+  logic [NUM_KINDS-1:0] pending;
+  logic [NUM_KINDS-1:0] requested;  // kinds that are pending in the next cycle in any case
+  logic [NUM_KINDS-1:0] kept;  // kinds still pending after the staged message leaves
 
   // STAGED MESSAGE
-  // The flag of the message in the output register stays set until egress 0 takes it, so a
-  // request of that kind while it waits for credits is merged into it.
-  logic [NUM_PORTS-1:0][NUM_SEVERITIES-1:0] err_staged_q;
-  logic ack_staged_q;
-  logic [NUM_WIRES-1:0] intx_staged_q;
-  logic [NUM_PORTS-1:0] msi_staged_q;
+  // The kind in the output register keeps its pending flag until egress 0 grants it, so a
+  // request of that kind while it waits merges into it.
+  logic [NUM_KINDS-1:0] staged_q;
+  logic [NUM_KINDS-1:0] staged_d;
+  logic higher_q;  // a kind of higher priority than the staged one is pending
+  logic msg_valid_q;
   logic leave;
+  logic withdraw;
+  logic load;
 
-  // A pulse shorter than the wait for egress 0 is still reported as Assert then Deassert,
-  // so up to two changes of a wire are kept, a staged one included. A third cancels two.
-  // When the oldest is staged, the other two are dropped instead, which leaves the same message.
-  for (genvar w = 0; w < NUM_WIRES; w++) begin : g_intx_pending
-    assign intx_pending[w] = intx_changes_q[w] > {1'b0, intx_staged_q[w]};
+  // The staged message is granted one cycle after egress 0 chooses it, and must not change
+  // between the two. Any other cycle it can be withdrawn, so it is offered only while no
+  // higher-priority kind waits, and the output register reloads at the end of that cycle.
+  assign leave    = msg_valid_q && msg_ready_i;
+  assign withdraw = msg_valid_q && higher_q && !msg_chosen_i;
+  assign load     = !msg_valid_q || msg_ready_i || withdraw;
+
+  // PENDING FLAGS
+  // A request in the cycle its message is granted sets the flag again, because that message
+  // has begun and cannot carry it.
+  logic [NUM_WIRES-1:0] intx_change;
+  logic [NUM_WIRES-1:0] intx_leave;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int s = 0; s < NUM_SEVERITIES; s++) begin
+        err_pending_d[p][s] = (err_pending_q[p][s] && !(leave && staged_q[err_kind(p, s)])) ||
+            err_report_i[p][s];
+      end
+      msi_pending_d[p] = (msi_pending_q[p] && !(leave && staged_q[MSI_BASE+p])) || msi_req_i[p];
+    end
+    ack_pending_d = (ack_pending_q && !(leave && staged_q[ACK_KIND])) || pme_to_ack_req_i;
+  end
+
+  // Up to two changes of a wire wait, so a pulse shorter than the wait for egress 0 is still
+  // reported as Assert then Deassert. A third change cancels the oldest two, which leaves one
+  // change toward the level opposite the one last granted. A staged INTx message is always
+  // that change, so a cancellation never alters it.
+  for (genvar w = 0; w < NUM_WIRES; w++) begin : g_intx_count
+    logic [1:0] remaining;
+
+    assign intx_change[w] = intx_level[w] != intx_level_q[w];
+    assign intx_leave[w] = leave && staged_q[INTX_BASE+w];
+    assign remaining = intx_changes_q[w] - {1'b0, intx_leave[w]};
+    assign intx_sent_d[w] = intx_sent_q[w] ^ intx_leave[w];
+
+    always_comb begin
+      intx_changes_d[w] = remaining;
+      if (intx_change[w]) begin
+        intx_changes_d[w] = (remaining == 2'd2) ? 2'd1 : remaining + 2'd1;
+      end
+    end
+  end
+
+  always_comb begin
+    pending   = '0;
+    requested = '0;
+    kept      = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int s = 0; s < NUM_SEVERITIES; s++) begin
+        pending[err_kind(p, s)]   = err_pending_q[p][s];
+        requested[err_kind(p, s)] = err_report_i[p][s];
+      end
+      pending[MSI_BASE+p]   = msi_pending_q[p];
+      requested[MSI_BASE+p] = msi_req_i[p];
+    end
+    pending[ACK_KIND]   = ack_pending_q;
+    requested[ACK_KIND] = pme_to_ack_req_i;
+    for (int w = 0; w < NUM_WIRES; w++) begin
+      pending[INTX_BASE+w]   = intx_changes_q[w] != 2'd0;
+      requested[INTX_BASE+w] = intx_change[w];
+      kept[INTX_BASE+w]      = intx_changes_q[w] == 2'd2;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_pending_q  <= '0;
+      ack_pending_q  <= 1'b0;
+      msi_pending_q  <= '0;
+      intx_sent_q    <= '0;
+      intx_level_q   <= '0;
+      intx_changes_q <= '0;
+    end else begin
+      err_pending_q  <= err_pending_d;
+      ack_pending_q  <= ack_pending_d;
+      msi_pending_q  <= msi_pending_d;
+      intx_sent_q    <= intx_sent_d;
+      intx_level_q   <= intx_level;
+      intx_changes_q <= intx_changes_d;
+    end
   end
 
   // SELECTION
-  // Fixed priority: errors by severity, then PME_TO_Ack, then INTx A to D, then MSI by port.
+  // The staged kind is left out, whether it leaves or is withdrawn in this cycle.
+  logic [NUM_KINDS-1:0] candidates;
+  logic [NUM_KINDS-1:0] pick;
   logic select_valid;
   logic select_msi;
   logic [63:0] select_addr;
   logic [15:0] select_data;
-  logic [NUM_PORTS-1:0] msi_clear;
   tls_msg_route_e select_route;
   logic [7:0] select_code;
   tls_id_t select_id;
-  logic [NUM_PORTS-1:0][NUM_SEVERITIES-1:0] err_clear;
-  logic ack_clear;
-  logic [NUM_WIRES-1:0] intx_clear;
+
+  assign candidates = pending & ~staged_q;
+  assign pick = candidates & (~candidates + NUM_KINDS'(1));  // lowest set bit
+  assign select_valid = candidates != '0;
 
   always_comb begin
-    select_valid = 1'b0;
-    select_msi = 1'b0;
+    select_msi = |pick[MSI_BASE+:NUM_PORTS];
     select_addr = '0;
     select_data = '0;
-    msi_clear = '0;
     select_route = MSG_ROUTE_RC;
     select_code = '0;
     select_id = '0;
-    err_clear = '0;
-    ack_clear = 1'b0;
-    intx_clear = '0;
-
-    for (int s = NUM_SEVERITIES - 1; s >= 0; s--) begin
-      for (int p = 0; p < NUM_PORTS; p++) begin
-        if (!select_valid && err_pending_q[p][s] && !err_staged_q[p][s]) begin
-          select_valid = 1'b1;
-          select_route = MSG_ROUTE_RC;
-          select_code = err_code(s);
-          select_id = bridge_id_i[p];
-          err_clear[p][s] = 1'b1;
-        end
-      end
-    end
-
-    if (!select_valid && ack_pending_q && !ack_staged_q) begin
-      select_valid = 1'b1;
-      select_route = MSG_ROUTE_GATHER;
-      select_code = MSG_PME_TO_ACK;
-      select_id = bridge_id_i[0];
-      ack_clear = 1'b1;
-    end
-
-    for (int w = 0; w < NUM_WIRES; w++) begin
-      if (!select_valid && intx_pending[w]) begin
-        select_valid = 1'b1;
-        select_route = MSG_ROUTE_LOCAL;
-        select_code = (intx_taken_q[w] ? MSG_DEASSERT_INTA : MSG_ASSERT_INTA) | 8'(w);
-        select_id = bridge_id_i[0];
-        intx_clear[w] = 1'b1;
-      end
-    end
 
     for (int p = 0; p < NUM_PORTS; p++) begin
-      if (!select_valid && msi_pending_q[p] && !msi_staged_q[p]) begin
-        select_valid = 1'b1;
-        select_msi = 1'b1;
-        select_id = bridge_id_i[p];
-        select_addr = msi_addr_i[p];
-        select_data = msi_data_i[p];
-        msi_clear[p] = 1'b1;
+      for (int s = 0; s < NUM_SEVERITIES; s++) begin
+        select_code |= {8{pick[err_kind(p, s)]}} & err_code(s);
+        select_id |= {$bits(tls_id_t) {pick[err_kind(p, s)]}} & bridge_id_i[p];
       end
+      select_id |= {$bits(tls_id_t) {pick[MSI_BASE+p]}} & bridge_id_i[p];
+      select_addr |= {64{pick[MSI_BASE+p]}} & msi_addr_i[p];
+      select_data |= {16{pick[MSI_BASE+p]}} & msi_data_i[p];
+    end
+
+    if (pick[ACK_KIND]) begin
+      select_route = MSG_ROUTE_GATHER;
+    end
+    select_code |= {8{pick[ACK_KIND]}} & MSG_PME_TO_ACK;
+
+    if (pick[INTX_BASE+:NUM_WIRES] != '0) begin
+      select_route = MSG_ROUTE_LOCAL;
+    end
+    for (int w = 0; w < NUM_WIRES; w++) begin
+      select_code |= {8{pick[INTX_BASE+w]}}
+          & ((intx_sent_q[w] ? MSG_DEASSERT_INTA : MSG_ASSERT_INTA) | 8'(w));
+    end
+
+    if (pick[ACK_KIND] || (pick[INTX_BASE+:NUM_WIRES] != '0)) begin
+      select_id = bridge_id_i[0];
     end
   end
 
   // OUTPUT REGISTER
-  logic load;
-  logic msg_valid_q;
   logic msg_msi_q;
   logic [63:0] msg_addr_q;
   logic [15:0] msg_data_q;
@@ -191,8 +271,21 @@ module tls_msg
   logic [7:0] msg_code_q;
   tls_id_t msg_id_q;
 
-  assign load  = !msg_valid_q || msg_ready_i;
-  assign leave = msg_valid_q && msg_ready_i;
+  assign staged_d = load ? pick : staged_q;
+
+  // HIGHER-PRIORITY FLAG
+  // Both outcomes are prepared from registers and requests, and the grant only selects one,
+  // because it arrives late in the cycle. After a load the old staged kind counts with its
+  // state after leaving. When it is withdrawn instead, it lies below the new one and does
+  // not matter.
+  logic [NUM_KINDS-1:0] pending_after_load;
+  logic higher_after_load;
+  logic higher_kept;
+
+  assign pending_after_load = (pending & ~staged_q) | (staged_q & kept) | requested;
+  assign higher_after_load = select_valid && ((pending_after_load & (pick - NUM_KINDS'(1))) != '0);
+  assign higher_kept = (staged_q != '0)
+      && (((pending | requested) & (staged_q - NUM_KINDS'(1))) != '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -203,53 +296,21 @@ module tls_msg
       msg_route_q <= MSG_ROUTE_RC;
       msg_code_q <= '0;
       msg_id_q <= '0;
-      err_staged_q <= '0;
-      ack_staged_q <= 1'b0;
-      intx_staged_q <= '0;
-      msi_staged_q <= '0;
-    end else if (load) begin
-      msg_valid_q   <= select_valid;
-      err_staged_q  <= err_clear;
-      ack_staged_q  <= ack_clear;
-      intx_staged_q <= intx_clear;
-      msi_staged_q  <= msi_clear;
-      if (select_valid) begin
-        msg_msi_q <= select_msi;
-        msg_addr_q <= select_addr;
-        msg_data_q <= select_data;
-        msg_route_q <= select_route;
-        msg_code_q <= select_code;
-        msg_id_q <= select_id;
-      end
-    end
-  end
-
-  // PENDING FLAGS
-  // A request in the cycle its message leaves sets the flag again, so it is never lost.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      err_pending_q  <= '0;
-      ack_pending_q  <= 1'b0;
-      msi_pending_q  <= '0;
-      intx_taken_q   <= '0;
-      intx_level_q   <= '0;
-      intx_changes_q <= '0;
+      staged_q <= '0;
+      higher_q <= 1'b0;
     end else begin
-      intx_level_q  <= intx_level;
-      err_pending_q <= (err_pending_q & ~(leave ? err_staged_q : '0)) | err_report_i;
-      ack_pending_q <= (ack_pending_q && !(leave && ack_staged_q)) || pme_to_ack_req_i;
-      msi_pending_q <= (msi_pending_q & ~(leave ? msi_staged_q : '0)) | msi_req_i;
-      for (int w = 0; w < NUM_WIRES; w++) begin
-        if (load && intx_clear[w]) begin
-          intx_taken_q[w] <= !intx_taken_q[w];
+      staged_q <= staged_d;
+      higher_q <= load ? higher_after_load : higher_kept;
+      if (load) begin
+        msg_valid_q <= select_valid;
+        if (select_valid) begin
+          msg_msi_q <= select_msi;
+          msg_addr_q <= select_addr;
+          msg_data_q <= select_data;
+          msg_route_q <= select_route;
+          msg_code_q <= select_code;
+          msg_id_q <= select_id;
         end
-        case ({
-          intx_level[w] != intx_level_q[w], leave && intx_staged_q[w]
-        })
-          2'b10: intx_changes_q[w] <= (intx_changes_q[w] == 2'd2) ? 2'd1 : intx_changes_q[w] + 2'd1;
-          2'b01: intx_changes_q[w] <= intx_changes_q[w] - 2'd1;
-          default: intx_changes_q[w] <= intx_changes_q[w];
-        endcase
       end
     end
   end
@@ -304,58 +365,76 @@ module tls_msg
     msg_info_o.dcred = TLP_DCRED_W'(msg_msi_q);
   end
 
-  assign msg_valid_o = msg_valid_q;
+  assign msg_valid_o = msg_valid_q && !withdraw;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
   for (genvar w = 0; w < NUM_WIRES; w++) begin : g_intx_assert
     a_intx_accounted :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        (intx_taken_q[w] ^ intx_changes_q[w][0] ^ intx_staged_q[w]) == intx_level_q[w])
-    else $error("tls_msg: wire %0d level not accounted by its reported changes", w);
-
-    a_intx_staged_counted :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        intx_staged_q[w] |-> intx_changes_q[w] != 2'd0)
-    else $error("tls_msg: wire %0d staged with no change waiting", w);
+        (intx_sent_q[w] ^ intx_changes_q[w][0]) == intx_level_q[w])
+    else $error("tls_msg: wire %0d level not accounted by its granted and waiting changes", w);
 
     a_intx_two_changes :
     assert property (@(posedge clk_i) disable iff (!rst_ni) intx_changes_q[w] != 2'd3)
     else $error("tls_msg: wire %0d holds three changes", w);
+
+    a_intx_staged_next :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        staged_q[INTX_BASE+w] |->
+        msg_code_q == ((intx_sent_q[w] ? MSG_DEASSERT_INTA : MSG_ASSERT_INTA) | 8'(w)))
+    else $error("tls_msg: staged message of wire %0d is not its next change", w);
   end
 
   a_staged_pending :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      ((err_staged_q & ~err_pending_q) == '0) && (!ack_staged_q || ack_pending_q)
-      && ((msi_staged_q & ~msi_pending_q) == '0))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (staged_q & ~pending) == '0)
   else $error("tls_msg: staged message without its pending flag");
 
   a_staged_one :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot(
-      {err_staged_q, ack_staged_q, intx_staged_q, msi_staged_q}
-  ) == msg_valid_q)
-  else $error("tls_msg: output register and staged flag disagree");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      staged_q
+  ) && ((staged_q != '0) == msg_valid_q))
+  else $error("tls_msg: output register and staged kind disagree");
+
+  a_higher_exact :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      msg_valid_q |-> higher_q == ((pending & (staged_q - NUM_KINDS'(1))) != '0))
+  else $error("tls_msg: higher-priority flag out of step with the pending kinds");
 
   a_msi_aligned :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       msg_valid_o && msg_msi_q |-> (msg_addr_q[1:0] == 2'b00))
   else $error("tls_msg: MSI address not dword aligned");
 
+  // Handshake with egress 0: a message offered and not taken is unchanged in the next cycle,
+  // and a chosen message is offered until its grant.
   a_msg_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      msg_valid_o && !msg_ready_i |=> msg_valid_o && $stable(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) msg_valid_o && !msg_ready_i |=> $stable(
       msg_word_o
   ) && $stable(
       msg_info_o
   ))
   else $error("tls_msg: message changed before it was taken");
 
-  a_one_flag_per_message :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
-      {err_clear, ack_clear, intx_clear, msi_clear}
-  ))
-  else $error("tls_msg: one message selected for two pending flags");
+  a_chosen_offered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) msg_chosen_i |-> msg_valid_o)
+  else $error("tls_msg: chosen message withdrawn before its grant");
 
+  a_ready_chosen :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) msg_ready_i |-> msg_chosen_i)
+  else $error("tls_msg: message granted without being chosen");
+
+  a_one_pick :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(pick))
+  else $error("tls_msg: two kinds selected for one message");
+
+  // Order of generated messages: nothing of higher priority was pending when the message
+  // was chosen, one cycle before its grant.
+  a_priority_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) msg_ready_i |-> $past(
+      (pending & (staged_q - NUM_KINDS'(1))) == '0
+  ))
+  else $error("tls_msg: message granted while a higher-priority kind was pending at its choice");
 `endif
 
 endmodule

@@ -443,6 +443,7 @@ module tls_switch
   tls_word_t [NUM_PORTS-1:0] cpl_word;
   logic msg_valid;
   logic msg_ready;
+  logic msg_chosen;
   tls_word_t msg_word;
   tls_qinfo_t msg_info;
   logic consume_valid;
@@ -492,6 +493,7 @@ module tls_switch
       .msg_word_i        (msg_word),
       .msg_info_i        (msg_info),
       .msg_ready_o       (msg_ready),
+      .msg_chosen_o      (msg_chosen),
       .consume_valid_o   (consume_valid),
       .consume_o         (consume),
       .tx_valid_o        (tx_valid),
@@ -519,6 +521,7 @@ module tls_switch
       .msg_word_o      (msg_word),
       .msg_info_o      (msg_info),
       .msg_ready_i     (msg_ready),
+      .msg_chosen_i    (msg_chosen),
       .consume_valid_i (consume_valid),
       .consume_i       (consume),
       .err_report_i    (err_report),

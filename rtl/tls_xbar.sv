@@ -48,6 +48,7 @@ module tls_xbar
     input tls_word_t msg_word_i,
     input tls_qinfo_t msg_info_i,  // class, credits and length of the generated TLP
     output logic msg_ready_o,
+    output logic msg_chosen_o,  // egress 0 grants or drops the offered message in this cycle
     output logic consume_valid_o,
     output tls_consume_t consume_o,
     output logic [NUM_PORTS-1:0] tx_valid_o,
@@ -73,6 +74,7 @@ module tls_xbar
   logic         [NUM_PORTS-1:0]                next_valid;
   logic         [NUM_PORTS-1:0]                msg_pending;
   logic         [NUM_PORTS-1:0]                msg_ready;
+  logic         [NUM_PORTS-1:0]                msg_chosen;
   logic         [NUM_PORTS-1:0]                req_valid;
   tls_port_t    [NUM_PORTS-1:0]                req_src;
   tls_rd_req_t  [NUM_PORTS-1:0]                req;
@@ -118,6 +120,7 @@ module tls_xbar
         .msg_valid_i    (msg_valid_i && (e == 0)),
         .msg_info_i     (msg_info_i),
         .msg_ready_o    (msg_ready[e]),
+        .msg_chosen_o   (msg_chosen[e]),
         .cur_valid_i    (cur_valid[e]),
         .next_valid_i   (next_valid[e]),
         .msg_pending_i  (msg_pending[e]),
@@ -330,6 +333,7 @@ module tls_xbar
 
   assign consume_valid_o = |take_consume;
   assign msg_ready_o = |msg_ready;
+  assign msg_chosen_o = msg_chosen[0];
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -338,6 +342,9 @@ module tls_xbar
 
   a_msg_ready_upstream :
   assert property (@(posedge clk_i) disable iff (!rst_ni) msg_ready_o |-> msg_ready[0]);
+
+  a_msg_chosen_upstream :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (msg_chosen >> 1) == '0);
 
   for (genvar e = 0; e < NUM_PORTS; e++) begin : g_relink_check
     a_relink_not_own :

@@ -20,6 +20,7 @@ module tls_xbar_arb
     input logic msg_valid_i,
     input tls_qinfo_t msg_info_i,
     output logic msg_ready_o,
+    output logic msg_chosen_o,  // the message was chosen last cycle and must stay offered
     input logic cur_valid_i,  // stream slots of the egress
     input logic next_valid_i,
     input logic msg_pending_i,
@@ -252,6 +253,7 @@ module tls_xbar_arb
   assign consume_valid_o = fire && sel_charge_q;
   assign consume_o = '{cls: sel_info_q.cls, dcred: sel_info_q.dcred};
   assign msg_ready_o = fire && sel_msg_q;
+  assign msg_chosen_o = arb_valid_q && sel_msg_q;
   assign choice_valid_o = arb_valid_q;
   assign start_valid_o = fire;
   assign start_msg_o = sel_msg_q;

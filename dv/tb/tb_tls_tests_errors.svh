@@ -1072,6 +1072,7 @@
               level
           );
       end
+      intx_snapshot();
       for (int x = 0; x < 4; x++) if (intx_wire[1][x]) intx_step(1, x, 0, "intx_burst release");
     endtask
 

@@ -135,14 +135,10 @@ with OpenROAD-flow-scripts (`FLOW_HOME`).
   cycles after the TLP's last beat was taken with the RX error flag, and
   ends it poisoned. The testbench allows one cycle, and the specification
   gives no bound on how late an egress may still start a failed TLP.
-* Two `intx_burst` runs fail: with port 0 out of posted credits, several
-  changes of one INTx wire leave as messages that do not follow the wire
-  (two Assert_INTx and two Deassert_INTx for a wire that went from 0 back
-  to 0).
-* A generated message already waiting in the output register leaves before
-  a higher-priority request that arrives while it waits, so the priority
-  order of generated messages holds only among messages not yet staged.
-  The testbench treats that order as free and does not check it.
+* The priority order of generated messages is fixed when egress 0 chooses
+  one, a cycle before its grant, so a higher-priority request that arrives
+  in the cycle of the choice leaves after the chosen message. The top-level
+  testbench treats that order as free and does not check it.
 * Discarded copies (RX error flag) waiting behind a blocked queue head hold
   spare header entries and chunks. After four, receive stalls at the next
   first beat, which can hold that port's posted traffic behind a blocked
