@@ -516,7 +516,9 @@ shallower tail row, the tiling with the least macro area (LEF footprint).
 Columns split the width, and the unused top bits of the last column are
 written as zero. The row is the address above the main macro's address bits,
 and a row index registered at the read steers the read data. Write masks are
-held at all ones.
+held at all ones. Both wrappers take their plan from the constant function
+``tile_plan`` in ``tls_tile_pkg``, given their own macro table, and their
+read data from ``tls_tile_read``, which holds the row register.
 
 The default build maps its arrays as follows:
 

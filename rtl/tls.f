@@ -1,4 +1,6 @@
 rtl/tls_pkg.sv
+rtl/lib/tls_tile_pkg.sv
+rtl/lib/tls_tile_read.sv
 rtl/lib/tls_ram_1p_asap7.sv
 rtl/lib/tls_ram_1p.sv
 rtl/lib/tls_regfile_1r1w_asap7.sv

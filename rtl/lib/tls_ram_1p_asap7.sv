@@ -1,5 +1,7 @@
 // One-port RAM tiled from the ASAP7 fakeram macros by depth and width.
-module tls_ram_1p_asap7 #(
+module tls_ram_1p_asap7
+  import tls_tile_pkg::*;
+#(
     parameter  int unsigned WIDTH  = 256,
     parameter  int unsigned DEPTH  = 256,
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
@@ -13,79 +15,29 @@ module tls_ram_1p_asap7 #(
 );
 
   // MACRO TABLE
-  // Areas are the LEF footprints in units of 0.01 um2.
-  localparam int unsigned NUM_KINDS = 3;
   localparam int unsigned KIND_256X256 = 0;
   localparam int unsigned KIND_64X256 = 1;
   localparam int unsigned KIND_256X128 = 2;
-  localparam int unsigned KIND_DEPTH[NUM_KINDS] = '{256, 64, 256};
-  localparam int unsigned KIND_WIDTH[NUM_KINDS] = '{256, 256, 128};
-  localparam int unsigned KIND_AREA[NUM_KINDS] = '{279300, 155610, 140448};
-  localparam int unsigned KIND_COLS[NUM_KINDS] = '{
-      (WIDTH + 255) / 256,
-      (WIDTH + 255) / 256,
-      (WIDTH + 127) / 128
+  localparam tile_table_t MACROS = {  // highest kind first
+    tile_macro_t'{depth: 256, width: 128, area: 140448},
+    tile_macro_t'{depth: 64, width: 256, area: 155610},
+    tile_macro_t'{depth: 256, width: 256, area: 279300}
   };
 
-  typedef struct packed {
-    int unsigned main_kind;  // kind of every full row
-    int unsigned full_rows;
-    int unsigned tail_kind;  // kind of the partial last row
-    bit          has_tail;
-  } plan_t;
-
-  // Full rows of one kind and at most one shallower tail row, least macro area first.
-  // A plan with no full row takes the tail kind as its main kind, to keep the row decode narrow.
-  function automatic plan_t plan_tiles();
-    plan_t best;
-    longint unsigned best_area;
-    longint unsigned area;
-    longint unsigned tail_area;
-    bit fits;
-    int unsigned rows;
-    int unsigned rest;
-    best = '0;
-    best_area = '1;
-    for (int unsigned m = 0; m < NUM_KINDS; m++) begin
-      rows = DEPTH / KIND_DEPTH[m];
-      rest = DEPTH % KIND_DEPTH[m];
-      area = longint'(rows) * KIND_COLS[m] * KIND_AREA[m];
-      if (rest == 0) begin
-        if (area < best_area) begin
-          best_area = area;
-          best = '{main_kind: m, full_rows: rows, tail_kind: m, has_tail: 1'b0};
-        end
-      end else begin
-        for (int unsigned t = 0; t < NUM_KINDS; t++) begin
-          fits = (rows > 0 || t == m) && KIND_DEPTH[t] <= KIND_DEPTH[m] && KIND_DEPTH[t] >= rest;
-          tail_area = longint'(KIND_COLS[t]) * KIND_AREA[t];
-          if (fits && area + tail_area < best_area) begin
-            best_area = area + tail_area;
-            best = '{main_kind: m, full_rows: rows, tail_kind: t, has_tail: 1'b1};
-          end
-        end
-      end
-    end
-    return best;
-  endfunction
-
-  localparam plan_t PLAN = plan_tiles();
-  localparam int unsigned ROWS = PLAN.full_rows + 32'(PLAN.has_tail);
-  localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
-  localparam int unsigned ROW_SHIFT = $clog2(KIND_DEPTH[PLAN.main_kind]);
-  localparam int unsigned FULL_AW = (ADDR_W > ROW_SHIFT) ? ADDR_W : ROW_SHIFT;
+  localparam tile_plan_t PLAN = tile_plan(MACROS, DEPTH, WIDTH);
+  localparam int unsigned ROWS = PLAN.rows;
+  localparam int unsigned ROW_W = PLAN.row_w;
+  localparam int unsigned FULL_AW = PLAN.addr_w;
 
   // ROW DECODE
-  // Every tail address lies above the full rows and below one main depth more,
-  // so the row is the address above the main macro's address bits.
-  logic [FULL_AW-1:0] addr_full;
-  logic [  ROW_W-1:0] row;
-  logic [  WIDTH-1:0] row_rdata [ROWS];
+  logic [FULL_AW-1:0]            addr_full;
+  logic [  ROW_W-1:0]            row;
+  logic [   ROWS-1:0][WIDTH-1:0] row_rdata;
 
   assign addr_full = FULL_AW'(addr_i);
 
-  if (FULL_AW > ROW_SHIFT) begin : g_row_bits
-    assign row = ROW_W'(addr_full[FULL_AW-1:ROW_SHIFT]);
+  if (FULL_AW > PLAN.row_shift) begin : g_row_bits
+    assign row = ROW_W'(addr_full[FULL_AW-1:PLAN.row_shift]);
   end else begin : g_one_row
     assign row = '0;
   end
@@ -93,8 +45,8 @@ module tls_ram_1p_asap7 #(
   // MACROS
   for (genvar r = 0; r < ROWS; r++) begin : g_row
     localparam int unsigned KIND = (r == PLAN.full_rows) ? PLAN.tail_kind : PLAN.main_kind;
-    localparam int unsigned COLS = KIND_COLS[KIND];
-    localparam int unsigned MACRO_W = KIND_WIDTH[KIND];
+    localparam int unsigned COLS = tile_cols(MACROS[KIND].width, WIDTH);
+    localparam int unsigned MACRO_W = MACROS[KIND].width;
 
     logic                    row_ce;
     logic [COLS*MACRO_W-1:0] wdata_pad;
@@ -142,21 +94,20 @@ module tls_ram_1p_asap7 #(
   end
 
   // READ SELECT
-  // The row register is loaded by every read and only steers the data of that
-  // read, so it needs no reset, like the macro outputs it selects.
-  if (ROWS > 1) begin : g_read_row
-    logic [ROW_W-1:0] read_row_q;
+  logic read;
 
-    always_ff @(posedge clk_i) begin
-      if (ce_i && !we_i) begin
-        read_row_q <= row;
-      end
-    end
+  assign read = ce_i && !we_i;
 
-    assign rdata_o = row_rdata[read_row_q];
-  end else begin : g_single_row
-    assign rdata_o = row_rdata[0];
-  end
+  tls_tile_read #(
+      .WIDTH(WIDTH),
+      .ROWS (ROWS)
+  ) u_read (
+      .clk_i      (clk_i),
+      .read_i     (read),
+      .row_i      (row),
+      .row_rdata_i(row_rdata),
+      .rdata_o    (rdata_o)
+  );
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -1,5 +1,7 @@
 // Register file with one write and one read port tiled from the ASAP7 fakeregfile macros.
-module tls_regfile_1r1w_asap7 #(
+module tls_regfile_1r1w_asap7
+  import tls_tile_pkg::*;
+#(
     parameter  int unsigned WIDTH  = 256,
     parameter  int unsigned DEPTH  = 64,
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
@@ -14,81 +16,33 @@ module tls_regfile_1r1w_asap7 #(
 );
 
   // MACRO TABLE
-  // Areas are the LEF footprints in units of 0.01 um2.
-  localparam int unsigned NUM_KINDS = 3;
   localparam int unsigned KIND_128X64 = 0;
   localparam int unsigned KIND_64X64 = 1;
   localparam int unsigned KIND_32X46 = 2;
-  localparam int unsigned KIND_DEPTH[NUM_KINDS] = '{128, 64, 32};
-  localparam int unsigned KIND_WIDTH[NUM_KINDS] = '{64, 64, 46};
-  localparam int unsigned KIND_AREA[NUM_KINDS] = '{28090, 23408, 10214};
-  localparam int unsigned KIND_COLS[NUM_KINDS] = '{
-      (WIDTH + 63) / 64,
-      (WIDTH + 63) / 64,
-      (WIDTH + 45) / 46
+  localparam tile_table_t MACROS = {  // highest kind first
+    tile_macro_t'{depth: 32, width: 46, area: 10214},
+    tile_macro_t'{depth: 64, width: 64, area: 23408},
+    tile_macro_t'{depth: 128, width: 64, area: 28090}
   };
 
-  typedef struct packed {
-    int unsigned main_kind;  // kind of every full row
-    int unsigned full_rows;
-    int unsigned tail_kind;  // kind of the partial last row
-    bit          has_tail;
-  } plan_t;
-
-  // Full rows of one kind and at most one shallower tail row, least macro area first.
-  // A plan with no full row takes the tail kind as its main kind, to keep the row decode narrow.
-  function automatic plan_t plan_tiles();
-    plan_t best;
-    longint unsigned best_area;
-    longint unsigned area;
-    longint unsigned tail_area;
-    bit fits;
-    int unsigned rows;
-    int unsigned rest;
-    best = '0;
-    best_area = '1;
-    for (int unsigned m = 0; m < NUM_KINDS; m++) begin
-      rows = DEPTH / KIND_DEPTH[m];
-      rest = DEPTH % KIND_DEPTH[m];
-      area = longint'(rows) * KIND_COLS[m] * KIND_AREA[m];
-      if (rest == 0) begin
-        if (area < best_area) begin
-          best_area = area;
-          best = '{main_kind: m, full_rows: rows, tail_kind: m, has_tail: 1'b0};
-        end
-      end else begin
-        for (int unsigned t = 0; t < NUM_KINDS; t++) begin
-          fits = (rows > 0 || t == m) && KIND_DEPTH[t] <= KIND_DEPTH[m] && KIND_DEPTH[t] >= rest;
-          tail_area = longint'(KIND_COLS[t]) * KIND_AREA[t];
-          if (fits && area + tail_area < best_area) begin
-            best_area = area + tail_area;
-            best = '{main_kind: m, full_rows: rows, tail_kind: t, has_tail: 1'b1};
-          end
-        end
-      end
-    end
-    return best;
-  endfunction
-
-  localparam plan_t PLAN = plan_tiles();
-  localparam int unsigned ROWS = PLAN.full_rows + 32'(PLAN.has_tail);
-  localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
-  localparam int unsigned ROW_SHIFT = $clog2(KIND_DEPTH[PLAN.main_kind]);
-  localparam int unsigned FULL_AW = (ADDR_W > ROW_SHIFT) ? ADDR_W : ROW_SHIFT;
+  localparam tile_plan_t PLAN = tile_plan(MACROS, DEPTH, WIDTH);
+  localparam int unsigned ROWS = PLAN.rows;
+  localparam int unsigned ROW_W = PLAN.row_w;
+  localparam int unsigned FULL_AW = PLAN.addr_w;
 
   // ROW DECODE
-  logic [FULL_AW-1:0] waddr_full;
-  logic [FULL_AW-1:0] raddr_full;
-  logic [  ROW_W-1:0] write_row;
-  logic [  ROW_W-1:0] read_row;
-  logic [  WIDTH-1:0] row_rdata  [ROWS];
+  logic [FULL_AW-1:0]            waddr_full;
+  logic [FULL_AW-1:0]            raddr_full;
+  logic [  ROW_W-1:0]            write_row;
+  logic [  ROW_W-1:0]            read_row;
+  logic [   ROWS-1:0][WIDTH-1:0] row_rdata;
 
   assign waddr_full = FULL_AW'(waddr_i);
   assign raddr_full = FULL_AW'(raddr_i);
 
-  if (FULL_AW > ROW_SHIFT) begin : g_row_bits
-    assign write_row = ROW_W'(waddr_full[FULL_AW-1:ROW_SHIFT]);
-    assign read_row  = ROW_W'(raddr_full[FULL_AW-1:ROW_SHIFT]);
+  if (FULL_AW > PLAN.row_shift) begin : g_row_bits
+    assign write_row = ROW_W'(waddr_full[FULL_AW-1:PLAN.row_shift]);
+    assign read_row  = ROW_W'(raddr_full[FULL_AW-1:PLAN.row_shift]);
   end else begin : g_one_row
     assign write_row = '0;
     assign read_row  = '0;
@@ -97,8 +51,8 @@ module tls_regfile_1r1w_asap7 #(
   // MACROS
   for (genvar r = 0; r < ROWS; r++) begin : g_row
     localparam int unsigned KIND = (r == PLAN.full_rows) ? PLAN.tail_kind : PLAN.main_kind;
-    localparam int unsigned COLS = KIND_COLS[KIND];
-    localparam int unsigned MACRO_W = KIND_WIDTH[KIND];
+    localparam int unsigned COLS = tile_cols(MACROS[KIND].width, WIDTH);
+    localparam int unsigned MACRO_W = MACROS[KIND].width;
 
     logic                    row_we;
     logic                    row_re;
@@ -157,31 +111,22 @@ module tls_regfile_1r1w_asap7 #(
   end
 
   // READ SELECT
-  // The row register is loaded by every read and only steers the data of that
-  // read, so it needs no reset, like the macro outputs it selects.
-  if (ROWS > 1) begin : g_read_row
-    logic [ROW_W-1:0] read_row_q;
-
-    always_ff @(posedge clk_i) begin
-      if (re_i) begin
-        read_row_q <= read_row;
-      end
-    end
-
-    assign rdata_o = row_rdata[read_row_q];
-  end else begin : g_single_row
-    assign rdata_o = row_rdata[0];
-  end
+  tls_tile_read #(
+      .WIDTH(WIDTH),
+      .ROWS (ROWS)
+  ) u_read (
+      .clk_i      (clk_i),
+      .read_i     (re_i),
+      .row_i      (read_row),
+      .row_rdata_i(row_rdata),
+      .rdata_o    (rdata_o)
+  );
 
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_write_row_in_range :
   assert property (@(posedge clk_i) we_i |-> (32'(write_row) < ROWS))
   else $error("tls_regfile_1r1w_asap7: write address %0d has no macro row", waddr_i);
-
-  a_read_row_in_range :
-  assert property (@(posedge clk_i) re_i |-> (32'(read_row) < ROWS))
-  else $error("tls_regfile_1r1w_asap7: read address %0d has no macro row", raddr_i);
 `endif
 
 endmodule
