@@ -223,8 +223,11 @@ module tls_msg
   logic [7:0] select_code;
   tls_id_t select_id;
 
+  logic [NUM_KINDS-1:0] above_pick;  // kinds of higher priority than the pick
+
   assign candidates = pending & ~staged_q;
   assign pick = candidates & (~candidates + NUM_KINDS'(1));  // lowest set bit
+  assign above_pick = ~candidates & (candidates - NUM_KINDS'(1));
   assign select_valid = candidates != '0;
 
   always_comb begin
@@ -283,7 +286,7 @@ module tls_msg
   logic higher_kept;
 
   assign pending_after_load = (pending & ~staged_q) | (staged_q & kept) | requested;
-  assign higher_after_load = select_valid && ((pending_after_load & (pick - NUM_KINDS'(1))) != '0);
+  assign higher_after_load = select_valid && ((pending_after_load & above_pick) != '0);
   assign higher_kept = (staged_q != '0)
       && (((pending | requested) & (staged_q - NUM_KINDS'(1))) != '0);
 
