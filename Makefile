@@ -13,6 +13,15 @@ UNIT_TBS  := tls_credit tls_order
 # Every unit runs in the top-level regression, so every unit's share of the mutant table runs in CI
 MUTANT_UNITS ?= tls_ingress tls_credit tls_order tls_xbar tls_cfg tls_msg tls_pm
 CACHE      = $(abspath $(BUILD))/ccache
+CCACHE_ENV = OBJCACHE=ccache CCACHE_DIR=$(CACHE) CCACHE_NOHASHDIR=true \
+  CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
+
+# Every target of one make shares JOBS slots. The scripts and the compiler makes below join
+# the same jobserver, so lint, elaboration, builds, runs and mutants overlap within one -j.
+# The model and synthesis flows keep their own parallelism.
+ifeq ($(filter model synth,$(MAKECMDGOALS)),)
+MAKEFLAGS += --jobs=$(JOBS) --output-sync=target
+endif
 
 .PHONY: all lint test elab model unit regress cocotb mutants synth clean
 
@@ -45,11 +54,14 @@ unit: $(addprefix unit-,$(UNIT_TBS))
 
 unit-%:
 	mkdir -p $(BUILD)/unit
-	$(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Irtl -Irtl/lib \
-	  -f rtl/tls.f dv/unit/$*/tb_$*.sv --top-module tb_$* -Mdir $(BUILD)/unit/$* -j $(JOBS) -O2
+	$(VERILATOR) --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style -Irtl -Irtl/lib \
+	  -f rtl/tls.f dv/unit/$*/tb_$*.sv --top-module tb_$* -Mdir $(BUILD)/unit/$* -O2
+	$(CCACHE_ENV) $(MAKE) -C $(BUILD)/unit/$* -f Vtb_$*.mk OPT_FAST=-O1 > $(BUILD)/unit/$*.build.log 2>&1 || \
+	  (tail -20 $(BUILD)/unit/$*.build.log; exit 1)
 	$(BUILD)/unit/$*/Vtb_$* +verilator+rand+reset+2 > $(BUILD)/unit/$*.log 2>&1 || \
 	  (tail -20 $(BUILD)/unit/$*.log; exit 1)
-	@grep -qx "TEST PASSED" $(BUILD)/unit/$*.log || (tail -20 $(BUILD)/unit/$*.log; exit 1)
+	@grep -qx "TEST PASSED" $(BUILD)/unit/$*.log && ! grep -qE "^%(Error|Fatal)" $(BUILD)/unit/$*.log || \
+	  (tail -20 $(BUILD)/unit/$*.log; exit 1)
 	@echo "unit $*: TEST PASSED"
 
 regress:

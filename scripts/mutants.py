@@ -10,7 +10,7 @@ import subprocess
 import sys
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
-from regress import compile_env, verilator_command  # noqa: E402
+from regress import JobSlots, execute, unit_command, verilate_and_compile, verilator_command  # noqa: E402
 
 TABLE = "dv/mutants/mutants.tsv"
 WAIVERS = "dv/mutants/waivers.tsv"
@@ -133,60 +133,57 @@ def apply(row, root):
     return index + 1
 
 
-def build_and_run(row, root, timeout, cache_dir):
+def build_and_run(row, root, log_stem, args, slots, rank):
     """Return killed, survived, no build or timeout for one applied mutant."""
     kind, _, rest = row["test"].partition(":")
     out = os.path.join(root, "build")
     if kind == "unit":
         top = f"tb_{rest}"
-        cmd = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-               "-Irtl", "-Irtl/lib", "-f", "rtl/tls.f", f"dv/unit/{rest}/{top}.sv",
-               "--top-module", top, "-Mdir", out, "-j", "2", "-O2"]
+        verilate = unit_command(rest, out)
         plusargs = []
     elif kind == "top":
         test, seed, build_name = rest.split(":")
         top = "tb_tls_switch"
-        # The regression's own build command, so the compiler cache holds every unchanged file
-        cmd = verilator_command(build_name, out, 2)
+        verilate = verilator_command(build_name, out)
         plusargs = [f"+test={test}", f"+seed={seed}", f"+verilator+seed+{seed}"]
     else:
         sys.exit(f"{row['id']}: cannot parse test '{row['test']}'")
-    built = subprocess.run(cmd, cwd=root, stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL,
-                           env=compile_env(cache_dir))
-    if built.returncode != 0:
+    if not verilate_and_compile(verilate, top, root, out, f"{log_stem}.build.log", slots, args.cache, rank):
         return "no build"
-    try:
-        result = subprocess.run([os.path.join(out, f"V{top}"), "+verilator+rand+reset+2"] + plusargs,
-                                cwd=root, capture_output=True, text=True, timeout=timeout)
-    except subprocess.TimeoutExpired:
+    passed, code, _ = execute([os.path.join(out, f"V{top}"), "+verilator+rand+reset+2"] + plusargs,
+                              f"{log_stem}.test.log", args.timeout, slots, cwd=root, rank=rank)
+    if code == "timeout":
         return "timeout"
-    lines = [line.strip() for line in result.stdout.splitlines()]
-    passed = result.returncode == 0 and "TEST PASSED" in lines
     return "survived" if passed else "killed"
 
 
-def prove(row, root):
+def prove(row, root, slots, rank):
     """Run the row's equivalence proof, the original RTL as gold and the mutated copy as gate."""
     proof = os.path.join(root, "build", "proof")
     shutil.copytree(os.path.join(PROOFS, row["id"]), proof)
     shutil.copytree("rtl", os.path.join(proof, "gold"), ignore=shutil.ignore_patterns("lib", "lint"))
     shutil.copytree(os.path.join(root, "rtl"), os.path.join(proof, "gate"),
                     ignore=shutil.ignore_patterns("lib", "lint"))
-    result = subprocess.run(["sby", "-f", "equiv.sby"], cwd=proof, capture_output=True, text=True)
+    with slots.slot(rank):
+        result = subprocess.run(["sby", "-f", "equiv.sby"], cwd=proof, capture_output=True, text=True)
     return result.returncode == 0 and "DONE (PASS" in result.stdout
 
 
-def run_one(row, out_dir, timeout, cache_dir):
-    root = os.path.join(out_dir, row["id"])
+def run_one(row, index, args, slots):
+    root = os.path.join(args.out, row["id"])
     shutil.rmtree(root, ignore_errors=True)
     shutil.copytree(".", root, ignore=shutil.ignore_patterns("build", ".git"))
     line = apply(row, root)
+    # A mutant's later steps go ahead of the next mutant's first, and unit testbench mutants
+    # wait behind the top-level ones, so the unit target has usually filled the compiler cache
+    # with the files they leave unchanged by the time they build.
+    rank = (row["test"].startswith("unit:"), index)
     if line is None:
         verdict = "line gone"
     else:
-        verdict = build_and_run(row, root, timeout, cache_dir)
+        verdict = build_and_run(row, root, os.path.join(args.out, row["id"]), args, slots, rank)
         if verdict == "survived" and os.path.isdir(os.path.join(PROOFS, row["id"])):
-            verdict = "survived, proved equivalent" if prove(row, root) else "survived, proof failed"
+            verdict = "survived, proved equivalent" if prove(row, root, slots, rank) else "survived, proof failed"
     shutil.rmtree(root, ignore_errors=True)
     return row, line, verdict
 
@@ -215,8 +212,10 @@ def run(args):
     not_killed = []
     waived = []
     proved = []
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, line, verdict in pool.map(lambda item: run_one(item, args.out, args.timeout, args.cache), rows):
+    slots = JobSlots(args.jobs)
+    # Each mutant waits for slots in its own thread, so builds, runs and proofs share one -j
+    with concurrent.futures.ThreadPoolExecutor(max_workers=len(rows)) as pool:
+        for row, line, verdict in pool.map(lambda item: run_one(item[1], item[0], args, slots), enumerate(rows)):
             if verdict == "survived" and row["id"] in waivers:
                 verdict = f"survived, waived: {waivers[row['id']]}"
                 waived.append(row["id"])
@@ -244,7 +243,8 @@ def main():
     run_cmd.add_argument("--units", nargs="*")
     run_cmd.add_argument("--out", default="build/mutants")
     run_cmd.add_argument("--timeout", type=int, default=600)
-    run_cmd.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    run_cmd.add_argument("--jobs", type=int, default=os.cpu_count() or 2,
+                         help="slots when no make jobserver is passed down")
     run_cmd.add_argument("--cache", default="build/ccache", help="compiler cache folder")
     args = parser.parse_args()
     if args.command == "draw":

@@ -2,10 +2,17 @@
 """Build the testbench for each build named in a run list and run every line of it."""
 import argparse
 import concurrent.futures
+import contextlib
+import heapq
+import itertools
 import os
+import re
+import select
 import shutil
 import subprocess
 import sys
+import tempfile
+import threading
 import time
 
 BUILDS = {
@@ -15,6 +22,77 @@ BUILDS = {
     "n4_mps128": (4, 128),
     "n4_mps512": (4, 512),
 }
+
+# The model's fast-path C++ is compiled at -O1 instead of Verilator's -Os. It compiles in about
+# two thirds of the time and the tests run as fast.
+CXX_OPT = "OPT_FAST=-O1"
+
+# Tests that run for minutes take a free slot first, so short runs fill the tail
+LONG_TESTS = ("random", "credit_rtt", "upstream_rate", "bus_rewrite", "ct_err", "aer_enables", "throughput")
+
+
+class JobSlots:
+    """Job slots shared with make's jobserver, or with a jobserver of our own when run alone.
+
+    Every verilation, compiler and simulation takes a slot, and the compiler makes started here
+    join the same jobserver, so make lint elab test mutants stays within one -j. Waiters are
+    served in order of rank.
+    """
+
+    def __init__(self, count):
+        match = re.search(r"--jobserver-auth=fifo:(\S+)", os.environ.get("MAKEFLAGS", ""))
+        self.env = {}
+        if match:
+            path = match.group(1)
+        else:
+            path = os.path.join(tempfile.mkdtemp(prefix="tls-jobs."), "fifo")
+            os.mkfifo(path)
+            self.env["MAKEFLAGS"] = f"-j{count} --jobserver-auth=fifo:{path}"
+        self.fd = os.open(path, os.O_RDWR | os.O_NONBLOCK)
+        if not match:
+            os.write(self.fd, b"+" * (count - 1))
+        self.cond = threading.Condition()
+        self.waiting = []
+        self.tickets = itertools.count()
+        self.own_free = True  # the slot make gave this process
+
+    def _take(self, ticket):
+        while True:
+            with self.cond:
+                while self.waiting[0] != ticket:
+                    self.cond.wait()
+                if self.own_free:
+                    self.own_free = False
+                    return b""
+                try:
+                    token = os.read(self.fd, 1)
+                except BlockingIOError:
+                    token = b""
+                if token:
+                    return token
+            select.select([self.fd], [], [], 0.05)
+
+    @contextlib.contextmanager
+    def slot(self, rank=0):
+        ticket = (rank, next(self.tickets))
+        with self.cond:
+            heapq.heappush(self.waiting, ticket)
+        try:
+            token = self._take(ticket)
+        finally:
+            with self.cond:
+                self.waiting.remove(ticket)
+                heapq.heapify(self.waiting)
+                self.cond.notify_all()
+        try:
+            yield
+        finally:
+            if token:
+                os.write(self.fd, token)
+            else:
+                with self.cond:
+                    self.own_free = True
+                    self.cond.notify_all()
 
 
 def read_list(path):
@@ -47,20 +125,29 @@ def read_known(path):
     return known
 
 
-def verilator_command(name, mdir, jobs):
+def verilator_command(name, mdir):
     dsp, mps = BUILDS[name]
     return [
-        "verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-        "--x-assign", "unique", "--x-initial", "unique", "-Irtl", "-Irtl/lib",
+        "verilator", "--cc", "--exe", "--main", "--timing", "--assert", "-Wno-fatal", "-Wno-lint",
+        "-Wno-style", "--x-assign", "unique", "--x-initial", "unique", "-Irtl", "-Irtl/lib",
         f"+define+TLS_NUM_DSP={dsp}", f"+define+TLS_MPS={mps}",
         "-f", "rtl/tls.f", "-f", "dv/tb/tb.f", "--top-module", "tb_tls_switch",
-        "-Mdir", mdir, "-j", str(jobs), "-O2", "--output-groups", "12",
+        "-Mdir", mdir, "-O2", "--output-groups", "12",
     ]
 
 
-def compile_env(cache_dir):
-    """Compiler cache for the generated C++, so builds that differ in one module recompile little."""
+def unit_command(name, mdir):
+    return [
+        "verilator", "--cc", "--exe", "--main", "--timing", "--assert", "-Wno-fatal", "-Wno-lint",
+        "-Wno-style", "-Irtl", "-Irtl/lib", "-f", "rtl/tls.f", f"dv/unit/{name}/tb_{name}.sv",
+        "--top-module", f"tb_{name}", "-Mdir", mdir, "-O2",
+    ]
+
+
+def compile_env(cache_dir, slots):
+    """Compiler cache for the generated C++, and the jobserver for the compiler make."""
     env = dict(os.environ)
+    env.update(slots.env)
     if shutil.which("ccache"):
         env.setdefault("CCACHE_DIR", os.path.abspath(cache_dir))
         env.setdefault("CCACHE_NOHASHDIR", "true")
@@ -69,32 +156,52 @@ def compile_env(cache_dir):
     return env
 
 
-def build(name, out_dir, jobs, cache_dir):
-    mdir = os.path.join(out_dir, name)
-    cmd = verilator_command(name, mdir, jobs)
-    log = os.path.join(out_dir, f"{name}.build.log")
+def verilate_and_compile(verilate, top, root, mdir, log, slots, cache_dir, rank=0):
+    """Verilate in one slot, then compile with a make that takes further slots. False on failure."""
     with open(log, "w") as handle:
-        result = subprocess.run(cmd, stdout=handle, stderr=subprocess.STDOUT, env=compile_env(cache_dir))
-    if result.returncode != 0:
+        with slots.slot(rank):
+            result = subprocess.run(verilate, cwd=root, stdout=handle, stderr=subprocess.STDOUT)
+        if result.returncode != 0:
+            return False
+        with slots.slot(rank):
+            result = subprocess.run(["make", "-C", mdir, "-f", f"V{top}.mk", CXX_OPT], cwd=root, stdout=handle,
+                                    stderr=subprocess.STDOUT, env=compile_env(cache_dir, slots))
+    return result.returncode == 0
+
+
+def build(name, out_dir, slots, cache_dir):
+    mdir = os.path.join(out_dir, name)
+    log = os.path.join(out_dir, f"{name}.build.log")
+    start = time.time()
+    if not verilate_and_compile(verilator_command(name, mdir), "tb_tls_switch", ".", mdir, log, slots, cache_dir):
         sys.exit(f"build {name} failed, see {log}")
+    print(f"{name:10} build {time.time() - start:6.1f}s", flush=True)
     return os.path.join(mdir, "Vtb_tls_switch")
 
 
-def run(binary, test, seed_name, seed, build_name, out_dir, timeout):
-    log = os.path.join(out_dir, f"{build_name}.{test}.{seed_name}.log")
-    cmd = [binary, "+verilator+rand+reset+2", f"+verilator+seed+{seed}", f"+test={test}", f"+seed={seed}"]
-    start = time.time()
-    try:
-        with open(log, "w") as handle:
-            result = subprocess.run(cmd, stdout=handle, stderr=subprocess.STDOUT, timeout=timeout)
-        code = result.returncode
-    except subprocess.TimeoutExpired:
-        code = "timeout"
-    with open(log) as handle:
+def execute(cmd, log, timeout, slots, cwd=None, rank=1):
+    """Run one simulation into its log. It passes on exit 0 with TEST PASSED and no %Error or %Fatal line."""
+    with slots.slot(rank):
+        start = time.time()
+        try:
+            with open(log, "w") as handle:
+                result = subprocess.run(cmd, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT, timeout=timeout)
+            code = result.returncode
+        except subprocess.TimeoutExpired:
+            code = "timeout"
+        seconds = time.time() - start
+    with open(log, errors="replace") as handle:
         lines = [line.strip() for line in handle if line.strip()]
     passed = code == 0 and "TEST PASSED" in lines and not any(
         line.startswith(("%Error", "%Fatal")) for line in lines)
-    return passed, code, time.time() - start, log
+    return passed, code, seconds
+
+
+def run(binary, test, seed_name, seed, build_name, out_dir, timeout, slots):
+    log = os.path.join(out_dir, f"{build_name}.{test}.{seed_name}.log")
+    cmd = [binary, "+verilator+rand+reset+2", f"+verilator+seed+{seed}", f"+test={test}", f"+seed={seed}"]
+    passed, code, seconds = execute(cmd, log, timeout, slots, rank=1 if test in LONG_TESTS else 2)
+    return passed, code, seconds, log
 
 
 def main():
@@ -102,7 +209,8 @@ def main():
     parser.add_argument("--list", default="dv/tests/cases/regression.list")
     parser.add_argument("--known", default="dv/tests/cases/known_failures.list")
     parser.add_argument("--out", default="build/regress")
-    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2,
+                        help="slots when no make jobserver is passed down")
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--cache", default="build/ccache", help="compiler cache folder")
     args = parser.parse_args()
@@ -110,22 +218,21 @@ def main():
     runs = read_list(args.list)
     known = read_known(args.known)
     os.makedirs(args.out, exist_ok=True)
-    names = sorted({entry[3] for entry in runs}, key=lambda name: -BUILDS[name][0])
+    names = sorted({entry[3] for entry in runs}, key=lambda name: -sum(entry[3] == name for entry in runs))
+    slots = JobSlots(args.jobs)
 
-    # Two builds at a time, each with half of the jobs, and a build's runs start as soon as it is
-    # done. One job would make Verilator put the whole model in one C++ file, which takes several
-    # minutes in one compiler process.
-    per_build = max(2, args.jobs // 2)
+    # Every build and run waits for a slot in its own thread, and a build's runs are queued as
+    # soon as it is done.
     failed = []
-    with concurrent.futures.ThreadPoolExecutor(max_workers=2) as builders, \
-            concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as runners:
-        builds = {builders.submit(build, name, args.out, per_build, args.cache): name for name in names}
+    workers = len(names) + len(runs)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
+        builds = {pool.submit(build, name, args.out, slots, args.cache): name for name in names}
         futures = {}
         for done in concurrent.futures.as_completed(builds):
             binary = done.result()
-            for (t, sn, s, b) in runs:
-                if b == builds[done]:
-                    futures[runners.submit(run, binary, t, sn, s, b, args.out, args.timeout)] = (t, sn, b)
+            for (test, seed_name, seed, build_name) in [entry for entry in runs if entry[3] == builds[done]]:
+                future = pool.submit(run, binary, test, seed_name, seed, build_name, args.out, args.timeout, slots)
+                futures[future] = (test, seed_name, build_name)
         for future in concurrent.futures.as_completed(futures):
             key = futures[future]
             passed, code, seconds, log = future.result()

@@ -4,7 +4,7 @@ import os
 import sys
 from pathlib import Path
 
-from cocotb_tools.runner import get_results, get_runner
+from cocotb_tools.runner import Verilator, get_results
 
 HERE = Path(__file__).resolve().parent
 ROOT = HERE.parents[1]
@@ -18,6 +18,24 @@ def rtl_sources():
         if line and not line.startswith(("//", "#")):
             sources.append(ROOT / line)
     return sources
+
+
+class SharedJobsVerilator(Verilator):
+    """Verilator runner whose compiler make joins the jobserver of the make that started it.
+
+    The model is compiled at -O1 like the testbenches, which builds faster than -Os and runs
+    as fast.
+    """
+
+    def _build_command(self):
+        commands = super()._build_command()
+        compile_command = commands[-1]
+        compile_command.append("OPT_FAST=-O1")
+        # A -j of its own would start a second jobserver beside the one in MAKEFLAGS
+        if "--jobserver-auth=" in os.environ.get("MAKEFLAGS", "") and "-j" in compile_command:
+            index = compile_command.index("-j")
+            del compile_command[index : index + 2]
+        return commands
 
 
 def main():
@@ -40,7 +58,7 @@ def main():
     build_dir = build_root / f"dsp{args.num_dsp}_mps{args.mps}"
 
     # The control file goes first because the runner takes the top's language from the last source
-    runner = get_runner("verilator")
+    runner = SharedJobsVerilator()
     runner.build(
         sources=[HERE / f"{TOPLEVEL}.vlt"] + rtl_sources() + [HERE / f"{TOPLEVEL}.sv"],
         hdl_toplevel=TOPLEVEL,
