@@ -27,8 +27,8 @@ BUILDS = {
 # two thirds of the time and the tests run as fast.
 CXX_OPT = "OPT_FAST=-O1"
 
-# Tests that run for minutes take a free slot first, so short runs fill the tail
-LONG_TESTS = ("random", "credit_rtt", "upstream_rate", "bus_rewrite", "ct_err", "aer_enables", "throughput")
+# The longest runs (6 to 15 s of CPU, where most take one or two) take a free slot first
+LONG_TESTS = ("random", "aer_enables", "clock_gate", "credit_rtt", "power_refuse", "pm_link_down")
 
 
 class JobSlots:
