@@ -328,3 +328,114 @@ qualify (the transmit fields only while ``out_valid_o`` is high) and passes
 with ``abc pdr``. The script runs such a proof for a row that has one and
 survives its test. Rows whose line the RTL no longer holds have left the
 table and newer draws take their place (m31 to m33).
+
+Continuous integration time
+---------------------------
+
+Continuous integration (``.ci/run``) runs ``make lint elab test mutants`` on
+a fresh clone with an empty compiler cache. We aim at ten minutes.
+
+Every target of one make shares ``JOBS`` slots (every core unless set), and
+make's jobserver hands them out. The regression and mutant scripts take a
+slot for each verilation, simulation and proof, and the compiler makes of
+all Verilator builds, the unit testbenches' and the cocotb runner's among
+them, take theirs from the same jobserver. Lint, elaboration, builds, runs
+and mutants therefore overlap, and the machine stays busy until the last
+mutant ends. Within a script the builds go first, then the longest runs,
+and a mutant's later steps go ahead of the next mutant's build. The
+generated C++ is compiled at ``-O1`` instead of Verilator's ``-Os``. A
+mutant's run is judged by the regression's own check (exit status 0,
+``TEST PASSED`` and no ``%Error`` or ``%Fatal`` line), and its build and
+test logs are kept beside the mutant folders.
+
+Where the time goes
+~~~~~~~~~~~~~~~~~~~
+
+Nearly all of it goes into compiling Verilator models. Continuous integration
+builds 38 of them: five regression builds, two unit testbenches, the cocotb
+model and one testbench per mutant. Simulation is cheap by comparison. The
+regression runs took 293 s of CPU time in all (the five known failures not
+counted), the longest (``random``) 12 to 19 s each.
+
+One build of the default testbench (``n4_mps256``), made by hand with the
+regression's commands and one compiler job while other work loaded the
+machine to about 20 on 8 cores:
+
+============================================  ========  ========  ========
+Step                                          ``-Os``   ``-O1``   ``-O0``
+============================================  ========  ========  ========
+verilation, one thread (CPU s)                24.5      24.5      24.5
+compilation (CPU s)                           393       257       180
+``random`` seed 1 (CPU s)                     11.9      12.1      62.5
+============================================  ========  ========  ========
+
+Of the compile time at ``-O1``, the root class (where Verilator inlines the
+whole switch and the testbench top) takes about 42%, the testbench classes
+and the five port modules about 43%, and the precompiled headers, the
+runtime library and the rest 15%. The longest files are the first parts of
+the root class (52 s at ``-Os``, 22 s at ``-O1``) and of the test package's
+class.
+
+The compiler cache helps only some mutants. It hits where a generated file
+and every header it includes match a compile it has seen. The five
+regression builds differ in their defines, so among them only the runtime
+library hits (10 of 179 compiles in the first run below). Paths are no
+obstacle: the compile commands name files relative to the build folder,
+``CCACHE_NOHASHDIR`` is set and there is no debug information, so
+``CCACHE_BASEDIR`` and ``-fdebug-prefix-map`` change nothing. The generated
+text decides. A mutant that leaves every header as it was hits on nearly
+every file (m11 in the queue testbench hit 30 of 34 compiles). m02 changes
+11 of the 136 generated files, the root class header among them, and every
+file includes that header through the precompiled header, so all its
+compiles miss apart from the runtime library. With ``-fno-inline`` the same
+mutant still changes 49 of 532 files, five headers among them, because
+Verilator optimizes across module boundaries.
+
+A killed mutant already stops at its first failure: the testbench ends with
+``$fatal`` at its first failing check, and Verilator stops at the first
+failed assertion.
+
+Measurements
+~~~~~~~~~~~~
+
+Both runs used a fresh clone with an empty compiler cache and ``JOBS=3`` on
+an 8-core machine that other work loaded throughout (load average 10 to 31
+in the first run, 5 to 14 in the second). The first run measured the scripts
+before the changes above, one target after another. The second ran ``make
+JOBS=3 lint elab test mutants`` as continuous integration does, so its
+targets overlap and the table gives the time from the start at which each
+one finished.
+
+==========  ===================  ========================
+Target      First run, own time  Second run, finished at
+==========  ===================  ========================
+lint        114 s                85 s
+elab        84 s                 177 s
+unit        376 s                471 s
+regress     2575 s               2594 s
+cocotb      404 s                922 s
+mutants     not run to its end   3868 s
+all         over 3553 s          3868 s
+==========  ===================  ========================
+
+With ``JOBS=3`` the old regression script ran two builds of two compiler
+jobs each and the old mutant script three builds of two, so the first run
+used more than three cores at times. Its mutant target was stopped as it
+began, to leave time for the second run, and its total lacks the mutants.
+Both runs passed all 142 regression runs apart from the five listed known
+failures, and the cocotb test passed. In the second run the compiler cache
+hit 1781 of 2949 compiles, and the mutant target killed 27 mutants, proved
+m15 equivalent and waived m03 and m13, as the table and its waivers expect.
+
+Ten minutes is not reached. The best figure is the second run's 3868 s
+(64 minutes) for the whole of ``make lint elab test mutants`` in three
+slots, against more than 3553 s for the first run without its mutants. The
+time still goes into compiling Verilator models. 1168 of the 2949 compiles
+missed the cache: the five regression builds, the unit testbench and cocotb
+models, and about six mutants' worth of builds whose headers differ from the
+original's, each about 257 s of CPU at ``-O1``. Every one of the 38 builds
+also spends about 25 s of one core in verilation. A mutant whose compiles
+hit the cache took well under a minute of the three slots, and one that
+missed took about four. Because the jobserver keeps every slot busy to the
+end, more cores should shorten the run about in proportion, but we have not
+measured a run with every core of an idle machine.
