@@ -349,11 +349,71 @@ without new storage, by reusing the request's header entry:
    read only once the entry is completely written, and an entry that ends
    aborted (the request will be replayed) is dropped with its credits
    refunded.
-4. When it ends, egress ``src`` loads ``(src, entry)`` and ``owner`` into
-   its proxy register. The release goes out on egress e's release port in a
-   cycle where e releases nothing of its own, and e starts nothing new while
-   a proxy release for it waits. The source buffer then frees the entry and
-   returns the request's credits as usual.
+4. However the relinked head leaves egress ``src`` (sent, dropped as
+   aborted, or popped by a drain of that egress), egress ``src`` loads
+   ``(src, entry)`` and ``owner`` into its proxy register and never
+   releases the entry itself. The release goes out on egress e's release
+   port in a cycle where e releases nothing of its own. The source buffer
+   then frees the entry and returns the request's credits as usual. It
+   asserts that every release comes from an egress in the entry's mask.
+
+Neither the dropped request nor its UR is logged in AER, and the same holds
+for posted requests and completions dropped from a draining queue.
+
+Old entries
+~~~~~~~~~~~
+
+A source port that has been reset since it received a request gets no
+completion for it, because the device that came up after the reset never
+sent it. A downstream source buffer raises ``old_o`` from the first cycle of
+``port_rst_i`` until it opens again. It takes nothing while closed, and it
+opens only once every entry is freed, so while ``old_o`` is high every entry
+it holds predates the reset. A relink register whose source shows
+``old_o`` is never offered to the relink arbiter. Egress e releases the entry
+on its own port instead, with no UR, in a cycle where it has no other
+release.
+
+A relinked UR can also become old while it waits at egress ``src``. Port
+``src`` is then in reset, so egress ``src`` drains and pops the UR, which
+step 4 turns into a proxy release. No UR is relinked for a source after it
+becomes old, so none is left at egress ``src`` once its drain ends.
+
+End of the drain
+~~~~~~~~~~~~~~~~
+
+``tls_pm`` asks for a drain (``eg_drain_i[e]``) while port e is not live.
+The crossbar keeps the drain on until nothing from before the reset is left
+at the egress:
+
+* no queued head at egress e;
+* no TLP in the egress slots;
+* an empty relink register and held list;
+* no proxy release owed to egress e.
+
+Until then the crossbar shows the port as closed (``eg_closed_o``), and the
+switch routes to it as to a port that is not live and gates its transmit
+and receive edges. Nothing new is linked to egress e during the drain, so
+only TLPs from before the reset are dropped, also after a reset shorter than
+the queue. A new request therefore never meets a held entry or a relink of
+the previous reset.
+
+``fc_init_ready`` of port e also waits for the answers of the requests cut
+off at egress e. The crossbar counts, per egress, the relinks granted into a
+Cpl list and not yet released by proxy, and ``cut_owed_o[e]`` is high while
+the egress is closed or that count is not zero. The source buffer of port e
+does not open while it is high. Relinked URs only wait for credits of other
+ports, whose own opening does not depend on port e, so the wait always ends.
+
+Proxy releases
+~~~~~~~~~~~~~~
+
+Egress ``src`` holds a relinked head that ends while its proxy register is
+still full, and ends it when the register empties. Egress e takes no new
+choice, drain pops included, while a proxy release for it waits, because its
+own releases would keep the release port busy.
+
+Held entries
+~~~~~~~~~~~~
 
 A request whose first beat has not left the port when the reset comes was
 never seen by the link partner, so it counts as queued. A downstream egress
@@ -366,6 +426,17 @@ belongs to the oldest held entry, or to the request being read when none is
 held. Once the egress drains, held entries are relinked one per cycle, and a
 request being read whose first beat has not left is relinked as well instead
 of ending poisoned. At most ``out_fifo_words + 2`` entries are held.
+
+A request whose first beat was taken before the drain began is released as
+sent, or ends poisoned if it is still being read, and gets no completion.
+The transmit edge of a port is closed from the first cycle of its drain, so
+no first beat is taken after the held entries start to be relinked.
+
+The relink register, the held list, the proxy register, the release ports
+and the counts run on ``clk_i``. Only the read stages and the output FIFO of
+an egress run on its gated clock, and they are cleared in the first cycle of
+``port_rst``, so a stopped datapath clock never holds back a relink or a
+release.
 
 Configuration access
 --------------------

@@ -25,6 +25,8 @@ module tls_credit
     output tls_entry_map_t aborted_o,
     input logic [NUM_PORTS-1:0] rel_valid_i,  // one release per egress
     input tls_entry_t [NUM_PORTS-1:0] rel_entry_i,
+    output logic old_o,  // every entry held was received before the last port reset
+    input logic cut_owed_i,  // requests dropped from this port's queue still unanswered
     output logic fc_out_valid_o,
     input logic fc_out_ready_i,
     output tls_class_e fc_out_type_o,
@@ -542,7 +544,8 @@ module tls_credit
   // OPEN AND CLOSE
   // After a port reset the port stays closed until every entry from before it is freed, so
   // the new InitFC values never meet old credits.
-  assign open_rise = !open_q && !port_rst_i && !track_allocated && !store_hold && !marker_owed_q;
+  assign open_rise = !open_q && !port_rst_i && !track_allocated && !store_hold && !marker_owed_q
+      && !cut_owed_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -555,6 +558,10 @@ module tls_credit
   end
 
   assign fc_init_ready_o = open_q;
+
+  // The port takes nothing new until every entry from before its reset is freed, so while it
+  // is closed every entry it holds is old.
+  assign old_o = MARKER_EN && (port_rst_i || !open_q);
   assign holds_o = in_tlp_q || store_busy || track_busy || rx_busy || err_valid_q || marker_owed_q;
 
   // ASSERTIONS
@@ -593,6 +600,22 @@ module tls_credit
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       entry_take |-> (32'(in_desc_i.rx_dcred) < (1 << TLP_DCRED_W)))
   else $error("tls_credit: stored TLP with %0d data credits", in_desc_i.rx_dcred);
+
+  // Mask of every allocated entry, kept for the release check only
+  logic [ENTRIES-1:0][NUM_PORTS-1:0] check_mask_q;
+
+  always_ff @(posedge clk_i) begin
+    if (alloc_valid) begin
+      check_mask_q[alloc_entry] <= alloc_mask;
+    end
+  end
+
+  for (genvar e = 0; e < NUM_PORTS; e++) begin : g_release_mask_check
+    a_release_in_mask :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        rel_valid_i[e] |-> check_mask_q[rel_index[e]][e])
+    else $error("tls_credit: entry %0d released by egress %0d outside its mask", rel_index[e], e);
+  end
 
   a_closed_takes_nothing :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !open_q |-> !in_ready_o);

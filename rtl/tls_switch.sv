@@ -74,6 +74,10 @@ module tls_switch
   logic        [NUM_PORTS-1:0]              dp_clk_en;
   logic        [NUM_PORTS-1:0]              port_rst;
   logic        [NUM_PORTS-1:0]              port_live;
+  logic        [NUM_PORTS-1:0]              port_open;  // live and its egress drain finished
+  logic        [NUM_PORTS-1:0]              eg_closed;
+  logic        [NUM_PORTS-1:0]              src_old;
+  logic        [NUM_PORTS-1:0]              cut_owed;
   logic        [NUM_PORTS-1:0]              upsize_busy;
   logic        [NUM_PORTS-1:0]              ingress_busy;
   logic        [NUM_PORTS-1:0]              raw_rx_valid;
@@ -142,7 +146,7 @@ module tls_switch
     logic [DN_DATA_W-1:0] dn_tx_data;
     logic dn_rx_ready;
 
-    assign edge_open[P] = up_open && port_live[P];
+    assign edge_open[P] = up_open && port_open[P];
 
     assign raw_rx_valid[P] = dn_req_i[d].rx_valid;
 
@@ -320,7 +324,7 @@ module tls_switch
         .in_ready_o     (rx_ready[p]),
         .in_beat_i      (rx_beat[p]),
         .route_i        (route),
-        .port_live_i    (port_live),
+        .port_live_i    (port_open),
         .out_valid_o    (ing_valid[p]),
         .out_ready_i    (ing_ready[p]),
         .out_word_o     (ing_word[p]),
@@ -362,6 +366,8 @@ module tls_switch
         .aborted_o         (aborted[p]),
         .rel_valid_i       (rel_to_port),
         .rel_entry_i       (rel_entry),
+        .old_o             (src_old[p]),
+        .cut_owed_i        (cut_owed[p]),
         .fc_out_valid_o    (fc_out_valid[p]),
         .fc_out_ready_i    (fc_out_ready[p]),
         .fc_out_type_o     (fc_out_type[p]),
@@ -476,6 +482,7 @@ module tls_switch
       .relink_entry_o    (relink_entry),
       .relink_info_o     (relink_info),
       .relink_ready_i    (relink_ready),
+      .src_old_i         (src_old),
       .eg_avail_i        (eg_avail),
       .eg_consume_valid_o(eg_consume_valid),
       .eg_consume_o      (eg_consume),
@@ -484,6 +491,9 @@ module tls_switch
       .arb_weight_i      (arb_weight),
       .eg_hold_i         (eg_hold),
       .eg_drain_i        (~port_live),
+      .queued_i          (queued),
+      .eg_closed_o       (eg_closed),
+      .cut_owed_o        (cut_owed),
       .eg_wake_o         (eg_wake),
       .cpl_req_word_o    (cpl_req_word),
       .cpl_status_o      (cpl_status),
@@ -501,6 +511,8 @@ module tls_switch
       .tx_mark_sent_i    (tx_mark_sent),
       .eg_busy_o         (eg_busy)
   );
+
+  assign port_open = ~eg_closed;
 
   // INTERNAL SOURCE
   logic pme_to_ack_req;

@@ -32,6 +32,7 @@ module tls_xbar
     output tls_entry_t [NUM_PORTS-1:0] relink_entry_o,
     output tls_qinfo_t [NUM_PORTS-1:0] relink_info_o,
     input logic [NUM_PORTS-1:0] relink_ready_i,
+    input logic [NUM_PORTS-1:0] src_old_i,  // every entry of the source predates its last reset
     input tls_credit_avail_t [NUM_PORTS-1:0][NUM_CLASSES-1:0] eg_avail_i,
     output logic [NUM_PORTS-1:0] eg_consume_valid_o,
     output tls_credit_use_t [NUM_PORTS-1:0] eg_consume_o,
@@ -40,6 +41,9 @@ module tls_xbar
     input logic [NUM_PORTS-1:0][NUM_PORTS-1:0][3:0] arb_weight_i,  // [egress][source]
     input logic [NUM_PORTS-1:0] eg_hold_i,
     input logic [NUM_PORTS-1:0] eg_drain_i,
+    input logic [NUM_PORTS-1:0] queued_i,  // per egress
+    output logic [NUM_PORTS-1:0] eg_closed_o,  // draining, routing must treat the port as down
+    output logic [NUM_PORTS-1:0] cut_owed_o,  // requests cut off at this egress still unanswered
     output logic [NUM_PORTS-1:0] eg_wake_o,
     output tls_word_t [NUM_PORTS-1:0] cpl_req_word_o,
     output logic [NUM_PORTS-1:0][2:0] cpl_status_o,
@@ -94,6 +98,59 @@ module tls_xbar
   logic         [NUM_PORTS-1:0]                proxy_gnt;
   logic         [NUM_PORTS-1:0][NUM_PORTS-1:0] proxy_pick;  // [owner][egress]
   logic         [NUM_PORTS-1:0]                proxy_wait;  // per owner
+  logic         [NUM_PORTS-1:0]                proxy_out;  // per owner
+  logic         [NUM_PORTS-1:0]                relink_old;
+  logic         [NUM_PORTS-1:0]                cut_pending;
+  logic         [NUM_PORTS-1:0]                drain;
+
+  // DRAIN
+  // A short reset can end before the queues of its port are empty. The drain then goes on
+  // until nothing from before the reset is left at the egress: no queued head, no TLP in the
+  // slots, no request waiting in the relink register or the held list, and no proxy release
+  // owed to it. The port counts as down for routing until then, so nothing new is dropped.
+  logic         [NUM_PORTS-1:0]                settling_q;
+  logic         [NUM_PORTS-1:0]                settled;
+
+  for (genvar e = 0; e < NUM_PORTS; e++) begin : g_settle
+    assign settled[e] = !queued_i[e] && !cur_valid[e] && !next_valid[e] && !cut_pending[e]
+        && !proxy_wait[e];
+    assign drain[e] = eg_drain_i[e] || (settling_q[e] && !settled[e]);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      settling_q <= '0;
+    end else begin
+      settling_q <= drain;
+    end
+  end
+
+  assign eg_closed_o = drain;
+
+  // CUT-OFF REQUESTS
+  // Each egress counts the requests it relinked until their proxy releases come back, so its
+  // port advertises no credits while a UR for one of them is still on its way.
+  localparam int unsigned CUT_W = $clog2(NUM_PORTS * MAX_ENTRIES + 1);
+
+  logic [NUM_PORTS-1:0][CUT_W-1:0] cut_count_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cut_count_q <= '0;
+    end else begin
+      for (int e = 0; e < NUM_PORTS; e++) begin
+        if (relink_gnt[e] && !proxy_out[e]) begin
+          cut_count_q[e] <= cut_count_q[e] + 1'b1;
+        end else if (!relink_gnt[e] && proxy_out[e]) begin
+          cut_count_q[e] <= cut_count_q[e] - 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar e = 0; e < NUM_PORTS; e++) begin : g_cut_owed
+    assign cut_owed_o[e] = drain[e] || (cut_count_q[e] != '0);
+  end
 
   for (genvar e = 0; e < NUM_PORTS; e++) begin : g_egress
     logic clear;
@@ -113,7 +170,7 @@ module tls_xbar
         .avail_i        (eg_avail_i[e]),
         .weight_i       (arb_weight_i[e]),
         .hold_i         (eg_hold_i[e]),
-        .drain_i        (eg_drain_i[e]),
+        .drain_i        (drain[e]),
         .pause_i        (proxy_wait[e]),
         .msg_valid_i    (msg_valid_i && (e == 0)),
         .msg_info_i     (msg_info_i),
@@ -145,7 +202,7 @@ module tls_xbar
         .eg_clk_i       (eg_clk_i[e]),
         .rst_ni         (rst_ni),
         .port_rst_i     (port_rst_i[e]),
-        .drain_i        (eg_drain_i[e]),
+        .drain_i        (drain[e]),
         .choice_valid_i (choice_valid[e]),
         .start_valid_i  (start_valid[e]),
         .start_msg_i    (start_msg[e]),
@@ -172,6 +229,8 @@ module tls_xbar
         .relink_valid_o (relink_valid[e]),
         .relink_o       (relink[e]),
         .relink_gnt_i   (relink_gnt[e]),
+        .relink_old_i   (relink_old[e]),
+        .cut_pending_o  (cut_pending[e]),
         .proxy_valid_o  (proxy_valid[e]),
         .proxy_o        (proxy[e]),
         .proxy_owner_o  (proxy_owner[e]),
@@ -199,6 +258,15 @@ module tls_xbar
     end
 
     assign eg_busy_o[e] = arb_busy[e] || stream_busy[e];
+
+    always_comb begin
+      relink_old[e] = 1'b0;
+      for (int s = 0; s < NUM_PORTS; s++) begin
+        if (relink[e].src == tls_port_t'(s)) begin
+          relink_old[e] = src_old_i[s];
+        end
+      end
+    end
 
     always_comb begin
       relink_gnt[e] = 1'b0;
@@ -233,7 +301,7 @@ module tls_xbar
     logic                 any;
 
     for (genvar e = 0; e < NUM_PORTS; e++) begin : g_want
-      assign want[e] = relink_valid[e] && (relink[e].src == tls_port_t'(s));
+      assign want[e] = relink_valid[e] && (relink[e].src == tls_port_t'(s)) && !src_old_i[s];
     end
 
     tls_xbar_rr #(
@@ -291,6 +359,7 @@ module tls_xbar
     end
 
     assign proxy_wait[o]  = any;
+    assign proxy_out[o]   = any && !own_rel_valid[o];
     assign rel_valid_o[o] = own_rel_valid[o] || any;
     assign rel_o[o]       = own_rel_valid[o] ? own_rel[o] : proxy[pick];
   end
@@ -348,6 +417,11 @@ module tls_xbar
     a_proxy_owner_range :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         proxy_valid[e] |-> 32'(proxy_owner[e]) < NUM_PORTS);
+
+    a_cut_count_positive :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        proxy_out[e] |-> (cut_count_q[e] != '0) || relink_gnt[e])
+    else $error("tls_xbar: proxy release for egress %0d with no request relinked", e);
 
     a_relink_source_range :
     assert property (@(posedge clk_i) disable iff (!rst_ni)

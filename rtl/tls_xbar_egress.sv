@@ -39,6 +39,8 @@ module tls_xbar_egress
     output logic                            relink_valid_o,   // NP to answer with UR at its source
     output tls_release_t                    relink_o,
     input  logic                            relink_gnt_i,
+    input  logic                            relink_old_i,     // its source reset since it arrived
+    output logic                            cut_pending_o,    // relink register or held list taken
     output logic                            proxy_valid_o,    // release owed to another egress
     output tls_release_t                    proxy_o,
     output tls_port_t                       proxy_owner_o,
@@ -417,6 +419,12 @@ module tls_xbar_egress
   logic            consume_valid_q;
   tls_consume_t    consume_q;
 
+  // A relinked request whose source has reset since is answered by nothing. It is released
+  // here, in a cycle where this egress releases nothing else.
+  logic            relink_discard;
+
+  assign relink_discard = relink_valid_q && relink_old_i && !release_now;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rel_valid_q     <= 1'b0;
@@ -426,13 +434,15 @@ module tls_xbar_egress
       consume_valid_q <= 1'b0;
       consume_q       <= '0;
     end else begin
-      rel_valid_q     <= release_now;
+      rel_valid_q     <= release_now || relink_discard;
       refund_valid_q  <= refund_now;
       consume_valid_q <= consume_now;
       if (held_release) begin
         rel_q <= held_head;
       end else if (release_now) begin
         rel_q <= '{src: cur_q.src, entry: cur_q.entry};
+      end else if (relink_discard) begin
+        rel_q <= relink_q;
       end
       if (refund_now) begin
         refund_q <= '{cls: cur_q.cls, dcred: cur_q.dcred};
@@ -461,7 +471,7 @@ module tls_xbar_egress
       end else if (relink_now) begin
         relink_valid_q <= 1'b1;
         relink_q       <= '{src: cur_q.src, entry: cur_q.entry};
-      end else if (relink_gnt_i) begin
+      end else if (relink_gnt_i || relink_discard) begin
         relink_valid_q <= 1'b0;
       end
       if (proxy_now) begin
@@ -476,6 +486,7 @@ module tls_xbar_egress
 
   assign relink_valid_o = relink_valid_q;
   assign relink_o = relink_q;
+  assign cut_pending_o = relink_valid_q || !held_empty;
   assign proxy_valid_o = proxy_valid_q;
   assign proxy_o = proxy_q;
   assign proxy_owner_o = proxy_owner_q;
@@ -687,11 +698,17 @@ module tls_xbar_egress
       pulse_to_cur |-> cur_q.valid && cur_q.started && np_forward && !cur_q.sop_sent)
   else $error("tls_xbar_egress: first beat sent for no request waiting for it");
 
-  a_no_hold_upstream :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !HOLDS_NP |-> held_empty && !flight_q.mark);
+  if (!HOLDS_NP) begin : g_upstream_hold_check
+    a_no_hold_upstream :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) held_empty && !flight_q.mark);
+  end
 
   a_relink_gnt :
   assert property (@(posedge clk_i) disable iff (!rst_ni) relink_gnt_i |-> relink_valid_q);
+
+  a_relink_gnt_new :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) relink_gnt_i |-> !relink_old_i)
+  else $error("tls_xbar_egress: relink granted for a source that has reset since");
 
   a_proxy_gnt :
   assert property (@(posedge clk_i) disable iff (!rst_ni) proxy_gnt_i |-> proxy_valid_q);

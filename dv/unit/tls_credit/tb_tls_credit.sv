@@ -142,6 +142,8 @@ module tb_tls_credit_bench
   tls_err_t err;
   logic holds;
   logic fc_pending;
+  logic old;
+  logic cut_owed;
 
   tls_credit #(
       .CFG (CFG),
@@ -166,6 +168,8 @@ module tb_tls_credit_bench
       .aborted_o         (aborted),
       .rel_valid_i       (rel_valid),
       .rel_entry_i       (rel_entry),
+      .old_o             (old),
+      .cut_owed_i        (cut_owed),
       .fc_out_valid_o    (fc_out_valid),
       .fc_out_ready_i    (fc_out_ready),
       .fc_out_type_o     (fc_out_type),
@@ -208,6 +212,7 @@ module tb_tls_credit_bench
     bit marker;
     int unsigned rel_left;
     int unsigned chunks;  // reserved at its first word, from its header's length
+    int unsigned epoch;  // port resets before its first word
 
     function automatic tlp_c replay(int unsigned new_id);
       tlp_c t;
@@ -320,6 +325,9 @@ module tb_tls_credit_bench
   int unsigned n_holds;
   int unsigned n_aborted;
   int unsigned n_port_rst;
+  int unsigned n_cut_holds;  // openings that waited for cut-off requests alone
+  bit cut_owed_q;
+  bit cut_hold_seen;
   int unsigned n_fc_out;
   int unsigned n_multi_release;
   int unsigned n_stalls;
@@ -812,6 +820,26 @@ module tb_tls_credit_bench
       rd_check = 1'b0;
     end
 
+    // old entries
+    // Every entry held must show old exactly when its TLP arrived before the last port reset.
+    for (int h = 0; h < ENTRIES; h++) begin
+      if (live[h] != null && !live[h].marker && (old != (live[h].epoch != n_port_rst))) begin
+        fail_now($sformatf("entry %0d of TLP %0d shown %s", h, live[h].id, old ? "old" : "new"));
+      end
+    end
+    if (PORT == 0 && old) fail_now("upstream port shows old entries");
+
+    // A reset's cut-off requests keep the port closed until they are answered.
+    if (fc_init_ready && !open_seen && cut_owed && cut_owed_q) begin
+      fail_now("port opened while requests cut off at its egress were unanswered");
+    end
+    if (fc_init_ready && !open_seen && cut_hold_seen) n_cut_holds++;
+    cut_hold_seen = cut_hold_seen && !fc_init_ready;
+    if (cut_owed && !open_seen && !port_rst && live_count == 0 && !marker_owed) begin
+      cut_hold_seen = 1'b1;
+    end
+    cut_owed_q = cut_owed;
+
     // port opening
     if (fc_init_ready && !open_seen) begin
       if (live_count != 0) fail_now("port opened with entries from before its reset");
@@ -914,6 +942,7 @@ module tb_tls_credit_bench
       c = int'(t.desc.rx_cls);
       if (cur_idx == 0) begin
         t.started = 1'b1;
+        t.epoch = n_port_rst;
         t.ovf = !fits(t);
         t.counted = !t.ovf;
         t.stored = t.counted && (t.desc.info.action != ACT_DROP);
@@ -1495,12 +1524,23 @@ module tb_tls_credit_bench
     rst_n = 1'b1;
   endtask
 
+  // Some resets leave requests cut off at the port's egress that stay unanswered for a while
+  // after the reset ends.
   task automatic port_reset(int unsigned cycles);
+    int unsigned owed_cycles;
+    owed_cycles = pct(50) ? 1 + rnd(60) : 0;
     @(negedge clk_i);
     port_rst = 1'b1;
+    cut_owed = owed_cycles != 0;
     n_port_rst++;
     repeat (cycles) @(negedge clk_i);
     port_rst = 1'b0;
+    fork
+      begin
+        repeat (owed_cycles) @(negedge clk_i);
+        cut_owed = 1'b0;
+      end
+    join_none
   endtask
 
   // SEQUENCE
@@ -1521,6 +1561,7 @@ module tb_tls_credit_bench
     tlp_ids = 0;
     rst_n = 1'b0;
     port_rst = 1'b0;
+    cut_owed = 1'b0;
     in_valid = 1'b0;
     in_word = '0;
     in_desc = '0;
@@ -1596,12 +1637,13 @@ module tb_tls_credit_bench
         "port %0d: %0d TLPs (%0d stored, %0d dropped, %0d overflow, %0d replays), %0d reads, %0d holds, %0d aborted, %0d port resets, %0d markers (%0d merged), %0d fills, %0d updates, %0d multi-release cycles, %0d stalls",
         PORT, n_tlps, n_stored, n_dropped, n_ovf, n_replays, n_reads, n_holds, n_aborted,
         n_port_rst, n_markers, n_markers_merged, n_fills, n_fc_out, n_multi_release, n_stalls);
+    $display("port %0d: %0d openings held by cut-off requests alone", PORT, n_cut_holds);
     if (n_ovf == 0 || n_reads == 0 || n_aborted == 0 || n_multi_release == 0 || n_replays == 0 ||
         n_fills != 3) begin
       fail_now("a stimulus class never occurred");
     end
-    if (PORT != 0 && (n_holds == 0 || n_port_rst == 0 || n_markers == 0)) begin
-      fail_now("no holding-register, port-reset or marker case occurred");
+    if (PORT != 0 && (n_holds == 0 || n_port_rst == 0 || n_markers == 0 || n_cut_holds == 0)) begin
+      fail_now("no holding-register, port-reset, marker or cut-off hold case occurred");
     end
     done_o = 1'b1;
   end
