@@ -315,9 +315,10 @@ instead (four dwords with data, three without).
   credits are refunded through ``eg_refund_*``.
 * When ``eg_hold_i[e]`` is high no new TLP starts at egress e, and
   ``eg_wake_o[e]`` is high while an eligible head waits there.
-* When ``eg_drain_i[e]`` is high the egress pops P and Cpl heads and releases
+* While egress e drains (``eg_drain_i[e]`` high, and afterwards until its
+  old requests are gone, see below) it pops P and Cpl heads and releases
   them without credits or transmission. An NP head, or an NP granted but not
-  yet started, is relinked instead (below).
+  yet started, is relinked instead.
 * The arbiter uses ``eg_drain_i[e]`` and ``eg_hold_i[e]`` in the cycle they
   change. The egress stream registers ``eg_drain_i[e]`` first, so it ends its
   current TLP one cycle later and the link status inputs stay off the read
