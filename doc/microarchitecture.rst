@@ -402,8 +402,9 @@ the previous reset.
 off at egress e. The crossbar counts, per egress, the relinks granted into a
 Cpl list and not yet released by proxy, and ``cut_owed_o[e]`` is high while
 the egress is closed or that count is not zero. The source buffer of port e
-does not open while it is high. Relinked URs only wait for credits of other
-ports, whose own opening does not depend on port e, so the wait always ends.
+does not open while it is high. A UR is relinked only for a source port
+that has not been reset since, so it waits for nothing but that port's
+ordinary Cpl credits, and the wait ends.
 
 Proxy releases
 ~~~~~~~~~~~~~~

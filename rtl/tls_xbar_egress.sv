@@ -419,8 +419,8 @@ module tls_xbar_egress
   logic            consume_valid_q;
   tls_consume_t    consume_q;
 
-  // A relinked request whose source has reset since is answered by nothing. It is released
-  // here, in a cycle where this egress releases nothing else.
+  // A request in the relink register whose source port has reset since it arrived gets no UR.
+  // It is released here instead, in a cycle where this egress releases nothing else.
   logic            relink_discard;
 
   assign relink_discard = relink_valid_q && relink_old_i && !release_now;
