@@ -544,6 +544,7 @@ module tls_switch
   logic [NUM_PORTS-1:0] sec_bus_reset;
   logic [NUM_PORTS-1:0] d3hot;
   logic turn_off_valid;
+  logic [NUM_PORTS-1:1] turn_off_mask;
   logic [NUM_PORTS-1:1] marker_link;
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_sbr
@@ -556,6 +557,10 @@ module tls_switch
   end
 
   assign turn_off_valid = link_valid[0] && link[0].info.turn_off;
+
+  // A copy linked to a port whose egress still drains a reset is dropped unsent, so that port
+  // owes nothing for it. Routing may have seen the port open long before the link.
+  assign turn_off_mask  = link[0].egress_mask[NUM_PORTS-1:1] & port_open[NUM_PORTS-1:1];
 
   tls_pm #(
       .CFG(CFG)
@@ -582,7 +587,7 @@ module tls_switch
       .eg_busy_i       (eg_busy),
       .eg_wake_i       (eg_wake),
       .turn_off_valid_i(turn_off_valid),
-      .turn_off_mask_i (link[0].egress_mask[NUM_PORTS-1:1]),
+      .turn_off_mask_i (turn_off_mask),
       .marker_link_i   (marker_link),
       .consume_valid_i (consume_valid),
       .consume_i       (consume),
