@@ -398,6 +398,11 @@ only TLPs from before the reset are dropped, also after a reset shorter than
 the queue. A new request therefore never meets a held entry or a relink of
 the previous reset.
 
+A PME_Turn_Off copy that routing sent to the port before its reset can still
+be linked while the egress drains. The drain drops it, so ``tls_pm`` sees the
+link's egress mask only for open ports, and the port owes no PME_TO_Ack for
+that copy.
+
 ``fc_init_ready`` of port e also waits for the answers of the requests cut
 off at egress e. The crossbar counts, per egress, the relinks granted into a
 Cpl list and not yet released by proxy, and ``cut_owed_o[e]`` is high while
