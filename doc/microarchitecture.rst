@@ -393,15 +393,17 @@ at the egress:
 
 Until then the crossbar shows the port as closed (``eg_closed_o``), and the
 switch routes to it as to a port that is not live and gates its transmit
-and receive edges. Nothing new is linked to egress e during the drain, so
-only TLPs from before the reset are dropped, also after a reset shorter than
-the queue. A new request therefore never meets a held entry or a relink of
-the previous reset.
+and receive edges. Nothing is routed to egress e during the drain, so only
+TLPs routed before the reset are dropped, also after a reset shorter than the
+queue. A new request therefore never meets a held entry or a relink of the
+previous reset. A TLP routed before the reset that still waits at the input
+of its source buffer when the drain ends is not caught, and it is sent on
+the port after the reset.
 
-A PME_Turn_Off copy that routing sent to the port before its reset can still
-be linked while the egress drains. The drain drops it, so ``tls_pm`` sees the
-link's egress mask only for open ports, and the port owes no PME_TO_Ack for
-that copy.
+A PME_Turn_Off copy routed to the port before its reset can still be linked
+while the egress drains, and the drain drops it. The switch therefore passes
+``tls_pm`` the link's egress mask restricted to open ports, and the port owes
+no PME_TO_Ack for that copy.
 
 ``fc_init_ready`` of port e also waits for the answers of the requests cut
 off at egress e. The crossbar counts, per egress, the relinks granted into a
