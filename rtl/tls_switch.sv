@@ -90,6 +90,10 @@ module tls_switch
   logic        [NUM_PORTS-1:0]              port_live;
   logic        [NUM_PORTS-1:0]              rst_begin;
   logic        [NUM_PORTS-1:0]              marker_owed;
+  logic        [NUM_PORTS-1:0]              port_open;  // live and its egress drain finished
+  logic        [NUM_PORTS-1:0]              eg_closed;
+  logic        [NUM_PORTS-1:0]              src_old;
+  logic        [NUM_PORTS-1:0]              cut_owed;
   logic        [NUM_PORTS-1:0]              upsize_busy;
   logic        [NUM_PORTS-1:0]              ingress_busy;
   logic        [NUM_PORTS-1:0]              raw_rx_valid;
@@ -173,7 +177,7 @@ module tls_switch
     logic [DN_DATA_W-1:0] dn_tx_data;
     logic dn_rx_ready;
 
-    assign edge_open[P] = up_open && port_live[P];
+    assign edge_open[P] = up_open && port_open[P];
 
     assign raw_rx_valid[P] = dn_req_i[d].rx_valid;
     assign rx_take[P] = dn_req_i[d].rx_valid && edge_credited[P] && dn_rx_ready;
@@ -359,7 +363,7 @@ module tls_switch
         .in_ready_o     (rx_ready[p]),
         .in_beat_i      (rx_beat[p]),
         .route_i        (route),
-        .port_live_i    (port_live),
+        .port_live_i    (port_open),
         .out_valid_o    (ing_valid[p]),
         .out_ready_i    (ing_ready[p]),
         .out_word_o     (ing_word[p]),
@@ -387,7 +391,7 @@ module tls_switch
         .port_rst_i        (port_rst[p]),
         .rst_begin_i       (rst_begin[p]),
         .marker_owed_o     (marker_owed[p]),
-        .port_live_i       (port_live),
+        .port_live_i       (port_open),
         .in_valid_i        (ing_valid[p]),
         .in_ready_o        (ing_ready[p]),
         .in_word_i         (ing_word[p]),
@@ -404,6 +408,8 @@ module tls_switch
         .aborted_o         (aborted[p]),
         .rel_valid_i       (rel_to_port),
         .rel_entry_i       (rel_entry),
+        .old_o             (src_old[p]),
+        .cut_owed_i        (cut_owed[p]),
         .fc_out_valid_o    (fc_out_valid[p]),
         .fc_out_ready_i    (fc_out_ready[p]),
         .fc_out_type_o     (fc_out_type[p]),
@@ -539,6 +545,7 @@ module tls_switch
       .relink_entry_o    (relink_entry),
       .relink_info_o     (relink_info),
       .relink_ready_i    (relink_ready),
+      .src_old_i         (src_old),
       .eg_avail_i        (eg_avail),
       .eg_consume_valid_o(eg_consume_valid),
       .eg_consume_o      (eg_consume),
@@ -547,6 +554,9 @@ module tls_switch
       .arb_weight_i      (arb_weight),
       .eg_hold_i         (eg_hold),
       .eg_drain_i        (~port_live),
+      .queued_i          (queued),
+      .eg_closed_o       (eg_closed),
+      .cut_owed_o        (cut_owed),
       .eg_wake_o         (eg_wake),
       .cpl_req_word_o    (cpl_req_word),
       .cpl_status_o      (cpl_status),
@@ -565,6 +575,8 @@ module tls_switch
       .tx_mark_sent_i    (tx_mark_sent),
       .eg_busy_o         (eg_busy)
   );
+
+  assign port_open = ~eg_closed;
 
   // INTERNAL SOURCE
   logic pme_to_ack_req;
@@ -597,6 +609,7 @@ module tls_switch
   logic [NUM_PORTS-1:0] sec_bus_reset;
   logic [NUM_PORTS-1:0] d3hot;
   logic turn_off_valid;
+  logic [NUM_PORTS-1:1] turn_off_mask;
   logic [NUM_PORTS-1:1] marker_link;
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_sbr
@@ -609,6 +622,10 @@ module tls_switch
   end
 
   assign turn_off_valid = link_valid[0] && link[0].info.turn_off;
+
+  // A copy linked to a port whose egress still drains a reset is dropped unsent, so that port
+  // owes nothing for it. Routing may have seen the port open long before the link.
+  assign turn_off_mask  = link[0].egress_mask[NUM_PORTS-1:1] & port_open[NUM_PORTS-1:1];
 
   tls_pm #(
       .CFG(CFG)
@@ -635,7 +652,7 @@ module tls_switch
       .eg_busy_i       (eg_busy),
       .eg_wake_i       (eg_wake),
       .turn_off_valid_i(turn_off_valid),
-      .turn_off_mask_i (link[0].egress_mask[NUM_PORTS-1:1]),
+      .turn_off_mask_i (turn_off_mask),
       .marker_link_i   (marker_link),
       .marker_owed_i   (marker_owed),
       .consume_valid_i (consume_valid),
