@@ -161,40 +161,54 @@ non-posted requests dropped by a port reset, built by relinking the request
 into its own source's completion list with a proxy release, and the
 PME_TO_Ack collection with owes bits, reset markers and stale markers. Both
 were reviewed after their RTL had been written, from the requirements and
-the design notes alone. None of these faults is fixed yet, and no test
-reaches any of them.
+the design notes alone. The rows below give the fix that was built.
+"Model" names a fault run of ``make model`` (``pme_ack_without_`` and the
+switch), which restores the old mechanism and must fail. A test marked
+"(passed before)" runs the failing case's stimulus but also passed on the
+RTL before the fix, so it would not have found the fault.
 
-==  ==========================================================  ========  ====================================================  ==============
-#   Failing case                                                Severity  Proposed fix                                          Covered by
-==  ==========================================================  ========  ====================================================  ==============
-1   A relinked UR that a draining or aborting source egress     serious   every way a relinked head leaves loads the proxy      none yet
-    pops is released on that egress's port, not the owner's,              register, and the buffer asserts that releases come
-    so the entry leaks and the source port never reopens                  only from egresses in the entry's mask
-    (B0 Secondary Bus Reset with a peer read queued)
-2   A request whose source port reset and came back is          serious   such a request gets no completion: the buffer marks   none yet
-    relinked, and its UR needs a credit the source cannot                 entries older than the port's last reset and the
-    advertise before that entry is freed, so the port                     relink sends them straight to a proxy release
-    deadlocks (or a stale completion reaches the new device)
-3   A second reset of a port while its stale marker is still    serious   owe a new marker when a reset rises while the held    none yet
-    held owes no marker, so the owes bit set by the copy                  marker is stale, and add two resets of one port to
-    between them never clears and no PME_TO_Ack leaves                    the L1 coordination model
-4   A marker owed but not yet linked when a PME_Turn_Off copy   serious   keep the port not live while its marker is owed, or   none yet
-    is linked clears that port's owes bit before its device               decide staleness when the reset rises
+==  ==========================================================  ========  ====================================================  ==========================
+#   Failing case                                                Severity  Fix                                                   Covered by
+==  ==========================================================  ========  ====================================================  ==========================
+1   A relinked UR that a draining or aborting source egress     serious   none needed in the egress, which already sent every   tb_tls_credit (release
+    pops is released on that egress's port, not the owner's,              exit of a relinked head through the proxy release.    mask assertion),
+    so the entry leaks and the source port never reopens                  The buffer now asserts that every release comes       reset_peer_sbr (passed
+    (B0 Secondary Bus Reset with a peer read queued)                      from an egress in the entry's mask                    before)
+2   A request whose source port reset and came back is          serious   entries of a port that predate its last reset are     reset_source_down,
+    relinked, and its UR needs a credit the source cannot                 old; an old request gets no UR and is released by     tb_tls_credit (old
+    advertise before that entry is freed, so the port                     the dropping egress, and a UR waiting at a source     entries)
+    deadlocks (or a stale completion reaches the new device)              that resets is released by proxy
+3   A second reset of a port while its stale marker is still    serious   every reset owes its own marker unless the previous   pme_double_reset, model
+    held owes no marker, so the owes bit set by the copy                  one is still owed, which also releases INTx wires     MARKER_WHEN_HELD
+    between them never clears and no PME_TO_Ack leaves                    set between two resets
+4   A marker owed but not yet linked when a PME_Turn_Off copy   serious   the port is not live while its marker is owed         pme_reset_window, model
+    is linked clears that port's owes bit before its device                                                                     NOT_LIVE_WHILE_OWED
     has seen PME_Turn_Off
-5   A PME_Turn_Off routed to ports that all stop being live     serious   a pending flag set by every PME_Turn_Off link, with   none yet
-    before its link sets no owes bit and is never answered                the PME_TO_Ack requested when it is set and every
-                                                                          owes bit is clear
-6   A PME_Turn_Off with no live port during a collection is     serious   the pending flag of row 5, and the specification      none yet
-    answered at once, ahead of an owing port's PM_PME, and                answers at once only with no collection outstanding
+5   A PME_Turn_Off routed to ports that all stop being live     serious   a pending flag set by every PME_Turn_Off link, with   model PENDING_ON_FORWARD,
+    before its link sets no owes bit and is never answered                the PME_TO_Ack requested when it is set and every     pme_reset_race (passed
+                                                                          owes bit is clear                                     before)
+6   A PME_Turn_Off with no live port during a collection is     serious   the pending flag of row 5, and the specification      pme_dead_merge, model
+    answered at once, ahead of an owing port's PM_PME, and                answers at once only with no collection outstanding   PENDING_ON_DROP
     the collection then sends a second PME_TO_Ack
-7   Held-entry marks and pending relinks of a port can outlive  serious   keep the egress draining until its relink register,   none yet
-    a short reset, so a new request's first beat is matched               held list and proxy releases are empty
-    to an old held entry
-8   A multi-beat non-posted request cut off after its first     minor     state that such a request gets no completion, or      none yet
-    beat is neither delivered nor answered                                move the held-entry mark to the last word
-9   Noting every in-flight marker as stale at a copy's link     serious   note only the markers of ports whose owes bit the     none yet
-    can leave another port's owes bit set for good                        copy sets
-==  ==========================================================  ========  ====================================================  ==============
+7   Held-entry marks and pending relinks of a port can outlive  serious   the egress drains past the end of the reset until     reset_port_pulse,
+    a short reset, so a new request's first beat is matched               nothing from before it is left, the port counts as    reset_sbr_pulse
+    to an old held entry                                                  live only then, and ``fc_init_ready`` waits for
+                                                                          every dropped request's answer
+8   A multi-beat non-posted request cut off after its first     minor     the specification states that such a request gets     reset_cut_np
+    beat is neither delivered nor answered                                no completion
+9   Noting every in-flight marker as stale at a copy's link     serious   note only the markers of ports whose owes bit the     model
+    can leave another port's owes bit set for good                        copy sets                                             STALE_ONLY_WHERE_OWED,
+                                                                                                                                pme_held_reset (passed
+                                                                                                                                before)
+==  ==========================================================  ========  ====================================================  ==========================
+
+While these were fixed, the PME_TO_Ack model found that a port still
+draining must not count as live, because the need for a marker is decided
+when the reset condition appears (model ``NOT_LIVE_WHILE_DRAINING``; the RTL
+already did so). Reading the RTL showed that a PME_Turn_Off copy queued to
+a port whose egress still drains after its reset was dropped by that drain
+while the port owed an answer. Copies now go only to ports whose drain has
+finished.
 
 The review also found the design notes silent on when a drain ends, on a
 reset condition that ends inside its drain, on a full proxy register, on the

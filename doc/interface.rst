@@ -301,8 +301,11 @@ Ports that are down or in reset
 A TLP routed to a downstream port that is not live is ended at ingress. A
 non-posted request gets a UR completion, a posted request is dropped and
 logged as UR, and a completion is dropped silently. A downstream port is live
-while its link is up, it is not in reset and the effects of its last reset
-(see Resets) have been queued behind its earlier posted requests to port 0.
+while its link is up, it is not in reset, the effects of its last reset (see
+Resets) have been queued behind its earlier posted requests to port 0, and
+every TLP queued for it before that reset has been dropped or answered. After
+a short reset with a long queue the port therefore comes back some cycles
+after its reset condition ends.
 
 Power state D3hot
 ~~~~~~~~~~~~~~~~~

@@ -368,14 +368,16 @@ topology, and memory writes and reads reach every endpoint.
 Models
 ------
 
-``make model`` runs three Murphi models with rumur, outside continuous
-integration.
+``make model`` runs four Murphi models with rumur, outside continuous
+integration, in 170 to 211 s on two cores (timings in the specification's
+Model section).
 
 * ``order_msg`` checks the ordering rules of one source toward one egress at
   the level of TLPs: four TLPs with every class, RO and IDO setting and two
   IDs, an IDO table of one entry so IDs are evicted, errors that abort queued
-  TLPs, and partner credits that come and go. Every delivery is checked
-  against the PCI Express passing rules. It leaves out multiple sources and
+  TLPs. Partner credits are left out of the state, so a head may be sent in
+  any state. Every delivery is checked against the PCI Express passing
+  rules. It leaves out multiple sources and
   egresses, broadcast and the arbiter's fairness.
 * ``order_pipe`` checks one source's queues cycle by cycle: registered heads,
   a next-pointer store with a one-cycle read, links and pops in the same
@@ -389,7 +391,13 @@ integration.
   exits, link up and down, TLP arrival, owed credit updates, PME_Turn_Off,
   PME_TO_Ack and PM_PME). What it found and what it leaves out are in the
   power management section of the interface specification, and each of its
-  counterexamples is a top-level test (``pm_link_up`` to ``pme_wake``).
+  counterexamples is a top-level test (``pm_link_up`` to ``pme_wake``). The
+  root's TLP may go to either downstream port.
+* ``pme_ack`` checks the PME_TO_Ack collection with two downstream ports,
+  two PME_Turn_Off rounds and two resets per port, with reset markers, stale
+  marking and the pending flag. Six fault runs restore earlier parts of the
+  mechanism and must fail (the design review's last table). The three
+  same-cycle points it relies on have no directed test.
 
 Mutants
 -------

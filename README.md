@@ -47,7 +47,8 @@ ordering queues. Runs that still fail are in the known issues.
 * Header checks with deferred error handling: a TLP that ends with the RX
   error flag is discarded silently and replayed, and a malformed TLP is
   dropped and logged. A TLP that fails after cut-through began leaves
-  poisoned at the egresses that started it, unicast or broadcast.
+  poisoned at the egresses that had offered its first beat, unicast or
+  broadcast, and the others drop it, also when they had begun reading it.
 * AER in every bridge (sticky status, mask, severity, first error pointer,
   header log), ERR_COR, ERR_NONFATAL and ERR_FATAL under the reporting
   enables, error messages from below forwarded under Bridge Control SERR#
@@ -68,7 +69,9 @@ ordering queues. Runs that still fail are in the known issues.
 * Resets: power-on, upstream link down and hot reset, and downstream link
   down and Secondary Bus Reset as port resets, each tested under traffic
   with an access right after it. Non-posted requests queued for a resetting
-  port get UR completions, and a reset marker applies the port's INTx
+  port get UR completions, except those whose own source port has reset
+  since, which get none. A port comes back only once everything queued for
+  it before the reset is gone, and a reset marker applies the port's INTx
   release and PME_TO_Ack in order behind its earlier posted writes.
 * Builds with 2, 4 and 8 downstream ports and Max_Payload_Size of 128, 256
   and 512 bytes.
@@ -80,7 +83,7 @@ ordering queues. Runs that still fail are in the known issues.
 | uncontended cut-through latency, first beat in to first beat out | at most 16 cycles | 11 to 12 cycles, both directions | `make test` (latency) |
 | max-payload posted writes from port 0 over four downstream ports | at least 95% of offered beats | 100% (3591 of 3591 beats) | `make test` (throughput) |
 | idle ports' clock enables off, one downstream port at half load | at least 95% of cycles | 100% on every idle port (N = 4 and N = 2) | `make test` (clock_gate) |
-| upstream L1 requested after the switch goes idle | within 32 cycles | worst 24 cycles with ASPM L1 on port 0, 31 with L0s and L1 | `make test` (up_l1) |
+| upstream L1 requested after the switch goes idle | within 32 cycles | worst 24 cycles with ASPM L1 on port 0, 29 with L0s and L1 | `make test` (up_l1) |
 | posted writes alone or completions alone, 128 bytes to MPS, with credit updates delayed 1 us | at least 95% of offered beats | 97.8% to 100% into port 0 and port 1, MPS 128, 256 and 512 | `make test` (credit_rtt) |
 | max-payload posted writes from every downstream port to port 0 at link rate | at least 95% of port 0's link rate | 98% (N = 4), 97% (N = 2) | `make test` (upstream_rate) |
 
@@ -107,7 +110,7 @@ generated messages):
 | `dv/cocotb/` | cocotb test with cocotbext-pcie's root complex and endpoints |
 | `dv/tests/cases/` | regression list and known failures |
 | `dv/mutants/` | the mutant table, deliberate one-line test bugs, and its waivers |
-| `model/` | Murphi models of the ordering rules, the queue pipeline and L1 coordination |
+| `model/` | Murphi models of the ordering rules, the queue pipeline, L1 coordination and the PME_TO_Ack collection |
 | `doc/` | interface specification with registers, microarchitecture, verification, design review |
 | `sw/tls_regs.h` | register header for software |
 | `syn/` | elaboration checks, synthesis config, constraints and timing script |
@@ -126,70 +129,53 @@ multiply driven nets, `make test` runs the unit testbenches, the top-level
 regression and the cocotb test, and `make mutants` runs every unit's
 mutants, each against the test named in its row. Outside continuous
 integration, `make model` runs the Murphi models with rumur (`apt-get
-install rumur`) and `make synth` synthesizes and times the default build
+install rumur`; 170 to 211 s on two cores of the shared machine) and `make
+synth` synthesizes and times the default build
 with OpenROAD-flow-scripts (`FLOW_HOME`).
 
 ## Known issues
 
-* Three `rx_err` runs fail: an egress can start a TLP up to about ten
-  cycles after the TLP's last beat was taken with the RX error flag, and
-  ends it poisoned. The testbench allows one cycle, and the specification
-  gives no bound on how late an egress may still start a failed TLP.
 * The priority order of generated messages is fixed when egress 0 chooses
   one, a cycle before its grant, so a higher-priority request that arrives
   in the cycle of the choice leaves after the chosen message. The top-level
   testbench treats that order as free and does not check it.
+* An INTx change reaches the message unit two cycles after egress 0 has
+  consumed the downstream message, so a change consumed in the two cycles
+  before a grant counts as coming after it.
 * Discarded copies (RX error flag) waiting behind a blocked queue head hold
   spare header entries and chunks. After four, receive stalls at the next
   first beat, which can hold that port's posted traffic behind a blocked
   non-posted request. Unlinking an unstarted failed TLP from the queues is
   not built.
+* An aborted TLP at the head of a queue waits for partner credits and for
+  L0 before it is dropped.
+* No test drops a TLP of the wrong length before an egress has offered its
+  first beat. The cut-through error test holds the source until every
+  egress has started, so those copies always end poisoned.
+* A TLP routed to a port while it was live, and still waiting at its
+  source buffer's input when that port's reset and drain have ended, is
+  linked afterwards and sent to the device that came up after the reset.
+  This was found by reasoning and no test reaches it.
 * 112 completion header credits cover a 1 us round trip only for
   completions of 128 bytes or more. Completions of 64 bytes reach about 61%
   of line rate at that round trip.
 * The chunk tables are held in flops (about 28 kbit in the default build,
   55 kbit at MPS 512 and 46 kbit with eight downstream ports).
-* An aborted TLP at the head of a queue waits for partner credits and for
-  L0 before it is dropped.
 * No test checks that a downstream port leaving L1, or traffic entering
   one, wakes port 0 within a bound, or the exit bound for an owed credit
   update. Receiver overflow is never provoked, because the link BFM never
-  sends beyond the switch's credits.
+  sends beyond the switch's credits, so the rule that an overflowing
+  PME_Turn_Off is not answered has no test.
 * The specification leaves open whether a switch-built completion may leave
-  an egress locked by MRdLk, and whether a request cut off in transmission
-  by a port reset gets a UR completion. The testbench accepts either.
-* With L0s and L1 enabled on port 0, the worst upstream L1 request came 31
-  cycles after idle in the latest regression and 32 in an earlier run, so
-  the 32-cycle target is met with no margin.
+  an egress locked by MRdLk. The testbench accepts either.
+* The PME_TO_Ack model relies on three same-cycle points of the design
+  (the specification's Model section), which were checked by reading the
+  RTL and have no directed test. The six fault runs of that model have
+  top-level tests only where the design review's last table names one.
 * `make pnr`, the gate-level run from unknown values and hold repair are
-  not done. Before placement the worst paths start at the link status
-  inputs (`link_state`, `link_up`) and run through the egress hold into
-  the arbiter grant, with 88 ps of margin that placement may use up.
-* A review of the port reset answers and the PME_TO_Ack collection, made
-  after their RTL was written, found eight serious faults and one minor
-  one with two resets of one port, overlapping PME_Turn_Off rounds, a
-  source port that resets while its request waits elsewhere, and a draining
-  source egress. None is fixed yet and no test reaches them. The cases are
-  in the design review document.
+  not done.
 * No SymbiYosys proofs of the ordering queue, the credit counters or L1
   coordination and no coverage measurement exist yet.
-* `make model` failed in its one run this round, because `order_msg` ran
-  past its five-minute limit on a heavily loaded machine. `l1_coord` alone
-  finished in 156 s with no error. It was not repeated on an idle machine.
-  The L1 model leaves out L0s, the entry timers, cycle timing, Secondary
-  Bus Reset, hot reset and D3hot.
 * Mutants m13 and m03 survive and are waived as equivalent, and m15 survives
   and is proved equivalent at the ports its handshakes qualify (reasons
   and proof in `dv/mutants`).
-* Continuous integration takes well over its ten-minute aim. On an 8-core
-  machine that other work shared, lint, elaboration, the unit testbenches
-  and the regression took 12 minutes and the cocotb test about 3 more, and
-  the 30 mutants, each a testbench build of its own with a warm compiler
-  cache, 13 more, about 29 minutes in all.
-* Three PME_TO_Ack collection tests fail in both builds. A port that resets
-  twice while its first reset still waits behind its writes at port 0 gets
-  no PME_TO_Ack for a PME_Turn_Off it owed between the resets
-  (`pme_double_reset`), and it counts as live again before the second
-  reset's effects are queued (`pme_reset_window`). A PME_Turn_Off that finds
-  no live port while a collection is outstanding is answered at once, ahead
-  of the owing port's PM_PME (`pme_dead_merge`).
