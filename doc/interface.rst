@@ -840,7 +840,10 @@ A port reset has these effects:
   after that reset. A TLP counts as queued until the DLL has taken its first
   beat. A non-posted request whose first beat was taken before the reset is
   abandoned with no completion, and its requester's completion timeout ends
-  it. TLPs dropped from the queue are not logged.
+  it. TLPs dropped from the queue are not logged. Nothing routed to the
+  port before its reset condition appeared is sent on the port after the
+  reset, however long it waited on its way to the queue. A non-posted
+  request among those is answered as if it had been queued.
 * The partner's credits are forgotten, and the port waits for new InitFC
   values.
 * The port's INTx wires are released, and a PME_TO_Ack it owes counts as

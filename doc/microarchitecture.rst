@@ -249,6 +249,10 @@ registers, what lies between the edge and the buffer input:
 is high when, in addition, the count is zero. Every TLP started at the edge
 then has its word 0 in the buffer, so the failed beat belongs to the entry
 being written (``wr_entry_o``), and the egresses treat that entry as aborted.
+They do so only while ``wr_active_o`` is high. A TLP that is never stored
+(dropped at ingress or a receiver overflow) starts no write, so
+``wr_entry_o`` still names the last stored entry, whose last word has
+landed, and no egress takes it for the failed one.
 When a failed TLP's word 0 is still on its way as well, ``fail_writing`` stays
 low. No egress has read that TLP, and ``fail_ahead`` keeps its word 0 from
 being read until ``aborted_o`` shows the failure.
