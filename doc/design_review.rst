@@ -216,3 +216,46 @@ clock of the relink and proxy registers of a port whose clock is gated, on
 AER logging of requests dropped from a draining queue, on PME_Turn_Off
 dropped for other reasons, and on a PME_TO_Ack request merged into one still
 waiting in the internal source.
+
+Changes of the port reset and PME_TO_Ack round
+----------------------------------------------
+
+The fixes above, the early drop of a failed TLP before an egress offers it,
+and the withdrawal of a staged generated message were reviewed again from
+the requirements, the interface specification and the design notes, with
+no RTL. Row 1 was then checked against the RTL.
+
+==  ==========================================================  ========  ====================================================  ==========================
+#   Failing case                                                Severity  Fix                                                   Covered by
+==  ==========================================================  ========  ====================================================  ==========================
+1   A TLP that is never stored ends with the RX error flag      serious   none needed: the egresses take the entry being        read in the RTL only
+    while the early failure check names the entry being                   written as failed only while the buffer shows a
+    written, so the last stored (clean) TLP is dropped                    write in progress, and a TLP that is never stored
+                                                                          starts none. The notes now say so
+2   A TLP routed to a live port waits at its source buffer's    serious   not fixed yet: keep the egress draining until no      none yet
+    input (no free header entry, because discarded copies                 source holds a word 0 routed to it that its buffer
+    hold the spares) past that port's reset and drain, and                has not taken
+    is then sent to the device that came up after the reset
+3   A completely received TLP still in the ingress pipeline     serious   not fixed: hold the rise of the port reset while      none yet
+    of a port whose reset begins is cleared, although the                 the ingress holds a complete TLP
+    specification forwards such TLPs (same wait as row 2)
+4   A non-posted request that ends poisoned after its first     minor     not fixed: keep such a request held until its own     none yet
+    word was offered still sends its first-beat pulse, which              pulse, or tag each mark
+    releases the next held request early, so a reset right
+    after leaves that request with no UR
+5   A staged MSI keeps the address and data read at its load,   minor     not fixed: take them at the grant, or reload a        none yet
+    so a change of the MSI registers while port 0 lacks                   staged MSI when its capability is written
+    posted credits is not seen
+6   The priority order of generated messages is fixed one       minor     not fixed: state the window in the specification      none (the testbench
+    cycle before the grant, so a request arriving in that                                                                       treats the order as free)
+    cycle leaves after the chosen message
+7   During a collection, a port's answer to the first           minor     not fixed: count copies per port, and require an      none yet
+    PME_Turn_Off also counts for a second one whose copy it               answer for each copy
+    has not seen yet, as the specification's rule for a
+    joined collection allows
+==  ==========================================================  ========  ====================================================  ==========================
+
+The review also found the notes silent on whether the end of the extended
+drain reads list occupancy or head registers (a head register is empty for a
+cycle after a pop), on clearing the early failure check at a port reset, and
+on the early check's dword count for a Length of 0.

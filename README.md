@@ -152,10 +152,21 @@ with OpenROAD-flow-scripts (`FLOW_HOME`).
 * No test drops a TLP of the wrong length before an egress has offered its
   first beat. The cut-through error test holds the source until every
   egress has started, so those copies always end poisoned.
-* A TLP routed to a port while it was live, and still waiting at its
-  source buffer's input when that port's reset and drain have ended, is
-  linked afterwards and sent to the device that came up after the reset.
-  This was found by reasoning and no test reaches it.
+* A review of this round's changes (design review document, last table)
+  found faults that are not fixed yet:
+  * A TLP routed to a live port that waits at its source buffer's input
+    (no free header entry, because discarded copies hold the spares) past
+    that port's reset and drain is sent to the device that came up after
+    the reset.
+  * A completely received TLP still in the ingress pipeline when its own
+    port's reset begins is cleared instead of forwarded (same wait).
+  * A non-posted request that ends poisoned after its first word was
+    offered releases the next held request early, so a reset right after
+    leaves that request with no UR.
+  * A staged MSI keeps the address and data read when it was staged.
+  * During a PME_TO_Ack collection, a port's answer to the first
+    PME_Turn_Off also counts for a second one it has not seen yet, as the
+    specification's rule for a joined collection allows.
 * 112 completion header credits cover a 1 us round trip only for
   completions of 128 bytes or more. Completions of 64 bytes reach about 61%
   of line rate at that round trip.
