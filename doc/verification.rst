@@ -531,3 +531,11 @@ hit the cache took well under a minute of the three slots, and one that
 missed took about four. Because the jobserver keeps every slot busy to the
 end, more cores should shorten the run about in proportion, but we have not
 measured a run with every core of an idle machine.
+
+The full ``.ci/run`` on a fresh clone of the merged tree (every core,
+``JOBS=8``, empty home folder and compiler cache) took 1798 s, about 30
+minutes, while a synthesis run on two cores and two other testbench builds
+shared the machine. It passed lint, elaboration, both unit testbenches, all
+173 regression runs, the cocotb test (5 of 5) and every mutant row. The
+ten-minute aim is not met. Compiling the 38 Verilator models remains the
+largest share, as above.

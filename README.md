@@ -183,6 +183,10 @@ with OpenROAD-flow-scripts (`FLOW_HOME`).
   (the specification's Model section), which were checked by reading the
   RTL and have no directed test. The six fault runs of that model have
   top-level tests only where the design review's last table names one.
+* Continuous integration misses its ten-minute aim. The last full
+  `.ci/run` on a fresh clone took 1798 s (about 30 minutes) on the 8-core
+  machine while other work shared it, nearly all of it compiling the 38
+  Verilator models (verification document, Continuous integration time).
 * `make pnr`, the gate-level run from unknown values and hold repair are
   not done.
 * No SymbiYosys proofs of the ordering queue, the credit counters or L1
