@@ -448,21 +448,40 @@ End of the drain
 
 ``tls_pm`` asks for a drain (``eg_drain_i[e]``) while port e is not live.
 The crossbar keeps the drain on until nothing from before the reset is left
-at the egress:
+at the egress or on its way there:
 
-* no queued head at egress e;
+* nothing queued at egress e and no link into its lists in this cycle
+  (``occupied_o`` of ``tls_order``);
 * no TLP in the egress slots;
 * an empty relink register and held list;
-* no proxy release owed to egress e.
+* no proxy release owed to egress e;
+* no ingress holding a word 0 routed to e that its source buffer has not
+  taken yet (``routed_o`` of ``tls_ingress``).
 
 Until then the crossbar shows the port as closed (``eg_closed_o``), and the
 switch routes to it as to a port that is not live and gates its transmit
 and receive edges. Nothing is routed to egress e during the drain, so only
 TLPs routed before the reset are dropped, also after a reset shorter than the
 queue. A new request therefore never meets a held entry or a relink of the
-previous reset. A TLP routed before the reset that still waits at the input
-of its source buffer when the drain ends is not caught, and it is sent on
-the port after the reset.
+previous reset.
+
+The last condition covers a TLP that waits longer than the drain between
+routing and its queue. Word 0 waits at the input of its source buffer while
+no header entry or chunk room is free there, for example while discarded
+copies hold the spare entries. ``routed_o`` is the egress mask of the word 0
+in the ingress output register, from the routing cycle until the buffer takes
+it, and ``occupied_o`` covers the cycle of the link that follows. Such a TLP
+is therefore linked while the egress still drains. It is dropped, and a
+non-posted request among them is relinked for its UR as above.
+
+``occupied_o`` is built from the head registers and the links of the cycle.
+A head register is valid exactly while its list holds an entry, which
+``tls_order_list`` asserts, so the cycle after a pop never ends the drain
+with an entry still in a list. A routed word 0 names only open ports, the
+upstream port and the source port itself, which ``tls_ingress`` asserts at
+routing. A bit for the source port belongs to a completion that the switch
+builds for that port, which is linked at its last word, and the port's own
+``port_rst`` clears that TLP from the ingress and the buffer input.
 
 A PME_Turn_Off copy routed to the port before its reset can still be linked
 while the egress drains, and the drain drops it. The switch therefore passes

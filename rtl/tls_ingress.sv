@@ -18,6 +18,7 @@ module tls_ingress
     input  logic                          out_ready_i,
     output tls_ing_word_t                 out_word_o,
     output tls_desc_t                     out_desc_o,       // valid with the first word
+    output logic          [NUM_PORTS-1:0] routed_o,         // per egress, word 0 not yet taken
     output logic                          cfg_req_valid_o,
     output tls_cfg_req_t                  cfg_req_o,
     input  logic                          cfg_rsp_valid_i,
@@ -41,6 +42,7 @@ module tls_ingress
   localparam logic [UP_DWC_W-1:0] CPL_HDR_DW = UP_DWC_W'(3);
   localparam logic [UP_DWC_W-1:0] MSG_HDR_DW = UP_DWC_W'(4);
   localparam tls_mask_t PORT_MASK = tls_mask_t'({NUM_PORTS{1'b1}});
+  localparam logic [NUM_PORTS-1:0] SELF_OR_UP = NUM_PORTS'(1) | (NUM_PORTS'(1) << PORT);
 
   // Stage 1 results
   typedef struct packed {
@@ -561,6 +563,7 @@ module tls_ingress
   assign out_word_o.rx_err = s3_rx_err_q;
   assign out_word_o.data = s3_data_q;
   assign out_desc_o = s3_desc_q;
+  assign routed_o = (s3_valid_q && s3_sop_q) ? s3_desc_q.egress_mask[NUM_PORTS-1:0] : '0;
   assign cfg_req_valid_o = cfg_req_valid_q;
   assign cfg_req_o = cfg_req_q;
   assign err_valid_o = out_fire && s3_eop_q && s3_log_fire_q;
@@ -646,6 +649,12 @@ module tls_ingress
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       out_valid_o && out_word_o.sop |-> (out_desc_o.egress_mask & ~PORT_MASK) == '0)
   else $error("tls_ingress: egress mask beyond the ports of the build");
+
+  a_route_live :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s3_load && s2_beat_q.sop |->
+      (desc_d.egress_mask[NUM_PORTS-1:0] & ~port_live_i & ~SELF_OR_UP) == '0)
+  else $error("tls_ingress: word 0 routed to a downstream port that is not open");
 
   a_consume_upstream :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

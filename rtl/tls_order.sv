@@ -21,7 +21,8 @@ module tls_order
     input  logic                                        pop_valid_i,
     input  tls_port_t                                   pop_src_i,
     input  tls_class_e                                  pop_cls_i,
-    output logic                                        queued_o
+    output logic                                        queued_o,
+    output logic                                        occupied_o        // queued or linked now
 );
 
   // SOURCES
@@ -58,7 +59,10 @@ module tls_order
     );
   end
 
-  assign queued_o = |head_valid_o;
+  assign queued_o   = |head_valid_o;
+
+  // A link shows at its head a cycle later, so the drain also counts the link in flight.
+  assign occupied_o = queued_o || (|source_link) || (relink_valid_i && relink_ready_o);
 
   // ASSERTIONS
 `ifndef SYNTHESIS

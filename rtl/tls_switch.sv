@@ -322,6 +322,7 @@ module tls_switch
   logic [NUM_PORTS-1:0] ing_ready;
   tls_ing_word_t [NUM_PORTS-1:0] ing_word;
   tls_desc_t [NUM_PORTS-1:0] ing_desc;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] ing_routed;  // [source][egress]
   /* verilator lint_off UNUSEDSIGNAL */  // only the upstream ingress issues configuration requests
   logic [NUM_PORTS-1:0] port_cfg_req_valid;
   tls_cfg_req_t [NUM_PORTS-1:0] port_cfg_req;
@@ -368,6 +369,7 @@ module tls_switch
         .out_ready_i    (ing_ready[p]),
         .out_word_o     (ing_word[p]),
         .out_desc_o     (ing_desc[p]),
+        .routed_o       (ing_routed[p]),
         .cfg_req_valid_o(port_cfg_req_valid[p]),
         .cfg_req_o      (port_cfg_req[p]),
         .cfg_rsp_valid_i(cfg_rsp_valid && (p == 0)),
@@ -471,6 +473,7 @@ module tls_switch
   tls_port_t [NUM_PORTS-1:0] pop_src;
   tls_class_e [NUM_PORTS-1:0] pop_cls;
   logic [NUM_PORTS-1:0] queued;
+  logic [NUM_PORTS-1:0] occupied;
   logic [NUM_PORTS-1:0] relink_valid;
   tls_entry_t [NUM_PORTS-1:0] relink_entry;
   tls_qinfo_t [NUM_PORTS-1:0] relink_info;
@@ -496,7 +499,8 @@ module tls_switch
         .pop_valid_i    (pop_valid[e]),
         .pop_src_i      (pop_src[e]),
         .pop_cls_i      (pop_cls[e]),
-        .queued_o       (queued[e])
+        .queued_o       (queued[e]),
+        .occupied_o     (occupied[e])
     );
   end
 
@@ -554,7 +558,8 @@ module tls_switch
       .arb_weight_i      (arb_weight),
       .eg_hold_i         (eg_hold),
       .eg_drain_i        (~port_live),
-      .queued_i          (queued),
+      .occupied_i        (occupied),
+      .routed_i          (ing_routed),
       .eg_closed_o       (eg_closed),
       .cut_owed_o        (cut_owed),
       .eg_wake_o         (eg_wake),

@@ -43,7 +43,8 @@ module tls_xbar
     input logic [NUM_PORTS-1:0][NUM_PORTS-1:0][3:0] arb_weight_i,  // [egress][source]
     input logic [NUM_PORTS-1:0] eg_hold_i,
     input logic [NUM_PORTS-1:0] eg_drain_i,
-    input logic [NUM_PORTS-1:0] queued_i,  // per egress
+    input logic [NUM_PORTS-1:0] occupied_i,  // per egress, queued or linked in this cycle
+    input logic [NUM_PORTS-1:0][NUM_PORTS-1:0] routed_i,  // [source][egress], word 0 not yet taken
     output logic [NUM_PORTS-1:0] eg_closed_o,  // draining, routing must treat the port as down
     output logic [NUM_PORTS-1:0] cut_owed_o,  // requests cut off at this egress still unanswered
     output logic [NUM_PORTS-1:0] eg_wake_o,
@@ -109,15 +110,25 @@ module tls_xbar
 
   // DRAIN
   // A short reset can end before the queues of its port are empty. The drain then goes on
-  // until nothing from before the reset is left at the egress: no queued head, no TLP in the
-  // slots, no request waiting in the relink register or the held list, and no proxy release
-  // owed to it. The port counts as down for routing until then, so nothing new is dropped.
+  // until nothing from before the reset is left at the egress: nothing queued or being linked,
+  // no TLP in the slots, no request waiting in the relink register or the held list, no proxy
+  // release owed to it, and no word 0 routed to it that its source buffer has not yet taken.
+  // The port counts as down for routing until then, so every such word 0 predates the reset
+  // and is linked while the egress still drops what it pops.
   logic         [NUM_PORTS-1:0]                settling_q;
   logic         [NUM_PORTS-1:0]                settled;
+  logic         [NUM_PORTS-1:0]                routed_any;
+
+  always_comb begin
+    routed_any = '0;
+    for (int s = 0; s < NUM_PORTS; s++) begin
+      routed_any = routed_any | routed_i[s];
+    end
+  end
 
   for (genvar e = 0; e < NUM_PORTS; e++) begin : g_settle
-    assign settled[e] = !queued_i[e] && !cur_valid[e] && !next_valid[e] && !cut_pending[e]
-        && !proxy_wait[e];
+    assign settled[e] = !occupied_i[e] && !cur_valid[e] && !next_valid[e] && !cut_pending[e]
+        && !proxy_wait[e] && !routed_any[e];
     assign drain[e] = eg_drain_i[e] || (settling_q[e] && !settled[e]);
   end
 
