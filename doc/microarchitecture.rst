@@ -630,10 +630,15 @@ Power and resets
 
 ``tls_pm`` holds ``port_rst_o[p]`` for a downstream port while its link is
 down, while its bridge's Secondary Bus Reset bit is set, and while its
-partner is in hot reset. Each reset starts with a drain of 8 cycles from the
-appearance of its condition, and ``rst_begin_o[p]`` pulses in the first of
-them. A drain, once started, runs to the end even if the condition goes away,
-and the port is then in reset for one cycle. ``port_live_o[p]`` is high when
+partner is in hot reset. Each reset starts with a drain of at least 8 cycles
+from the appearance of its condition, and ``rst_begin_o[p]`` pulses in the
+first of them. The drain goes on while a TLP that the port received
+completely is still in its upsizer output register or ingress pipeline
+(``rx_complete_i[p]``), because its word 0 can wait at the buffer input for
+a header entry for any time and the clear would lose it. ``complete_o`` of
+``tls_ingress`` counts the last words between its input and the buffer. A
+drain, once started, runs to the end even if the condition goes away, and
+the port is then in reset for one cycle. ``port_live_o[p]`` is high when
 the link is up, the port is neither draining nor in reset, and its buffer owes
 no reset marker. Port 0 never has ``port_rst_o`` set, because upstream link
 down or hot reset resets the whole switch through the core reset.

@@ -25,11 +25,14 @@ module tls_ingress
     input  tls_cfg_rsp_t                  cfg_rsp_i,
     output logic                          err_valid_o,
     output tls_err_t                      err_o,
-    output logic                          busy_o
+    output logic                          busy_o,
+    output logic                          complete_o        // a received last word not yet taken
 );
 
   localparam int unsigned SKID_DEPTH = 2;
   localparam int unsigned SKID_CNT_W = $clog2(SKID_DEPTH + 1);
+  localparam int unsigned PIPE_DEPTH = SKID_DEPTH + 3;  // skid and three stages
+  localparam int unsigned PIPE_CNT_W = $clog2(PIPE_DEPTH + 1);
   localparam int unsigned LEN_W = 11;  // dwords of one TLP, at most 1029
   localparam int unsigned NWORDS_W = 8;
   localparam int unsigned HDR_DW_W = 3;
@@ -174,6 +177,28 @@ module tls_ingress
   end
 
   assign busy_o = !skid_empty || s1_valid_q || s2_valid_q || s3_valid_q || cfg_wait_q;
+
+  // COMPLETE TLPS
+  logic [PIPE_CNT_W-1:0] complete_count_q;  // last words between the input and the buffer
+  logic in_last;
+  logic out_last;
+
+  assign in_last  = in_fire && in_beat_i.eop;
+  assign out_last = out_fire && out_word_o.eop;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      complete_count_q <= '0;
+    end else if (port_rst_i) begin
+      complete_count_q <= '0;
+    end else if (in_last && !out_last) begin
+      complete_count_q <= complete_count_q + 1'b1;
+    end else if (!in_last && out_last) begin
+      complete_count_q <= complete_count_q - 1'b1;
+    end
+  end
+
+  assign complete_o = complete_count_q != '0;
 
   // STAGE 1 LENGTHS AND BUS CHECKS
   /* verilator lint_off UNUSEDSIGNAL */ tls_hdr_dw0_t src_dw0;  /* verilator lint_on UNUSEDSIGNAL */  // header view
@@ -684,6 +709,15 @@ module tls_ingress
   a_cfg_fence :
   assert property (@(posedge clk_i) disable iff (!rst_ni) cfg_wait_q |-> !s1_valid_q && !s2_valid_q)
   else $error("tls_ingress: word decoded behind a pending configuration write");
+
+  a_complete_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(complete_count_q) <= PIPE_DEPTH)
+  else $error("tls_ingress: more last words counted than the pipeline holds");
+
+  a_complete_offered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      out_valid_o && out_word_o.eop |-> complete_o)
+  else $error("tls_ingress: last word offered with none counted");
 
   a_busy_holds :
   assert property (@(posedge clk_i) disable iff (!rst_ni) in_fire |=> busy_o);

@@ -21,6 +21,7 @@ module tls_pm
     input  logic           [NUM_PORTS-1:0]      rx_valid_i,
     input  logic           [NUM_PORTS-1:0]      upsize_busy_i,
     input  logic           [NUM_PORTS-1:0]      ingress_busy_i,
+    input  logic           [NUM_PORTS-1:0]      rx_complete_i,     // received last word not stored
     input  logic           [NUM_PORTS-1:0]      buf_holds_i,
     input  logic           [NUM_PORTS-1:0]      fc_pending_i,
     input  logic           [NUM_PORTS-1:0]      queued_i,
@@ -51,9 +52,10 @@ module tls_pm
         (link_state_i[p] == LINK_HOT_RESET);
   end
 
-  // A port closes at once, but its units are cleared only DRAIN_CYCLES later, so TLPs it had
-  // received completely leave the upsizer and ingress pipeline first. Only a TLP still missing
-  // beats is cut off by the clear.
+  // A port closes at once, but its units are cleared only DRAIN_CYCLES later, and not while a
+  // TLP it had received completely is still in the upsizer or ingress pipeline. Its word 0 can
+  // wait at the buffer input for a free entry for any time. Only a TLP still missing beats is
+  // cut off by the clear.
   localparam int unsigned DRAIN_CYCLES = 8;
   localparam int unsigned DRAIN_W = $clog2(DRAIN_CYCLES + 1);
 
@@ -74,8 +76,9 @@ module tls_pm
         if (port_rst_q[p]) begin
           port_rst_q[p] <= port_rst_d[p];
         end else if (closing[p] || port_rst_d[p]) begin
-          drain_count_q[p] <= drain_count_q[p] + 1'b1;
-          if (32'(drain_count_q[p]) == DRAIN_CYCLES - 1) begin
+          if (32'(drain_count_q[p]) != DRAIN_CYCLES - 1) begin
+            drain_count_q[p] <= drain_count_q[p] + 1'b1;
+          end else if (!rx_complete_i[p]) begin
             port_rst_q[p] <= 1'b1;
             drain_count_q[p] <= '0;
           end

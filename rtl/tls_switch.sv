@@ -96,6 +96,8 @@ module tls_switch
   logic        [NUM_PORTS-1:0]              cut_owed;
   logic        [NUM_PORTS-1:0]              upsize_busy;
   logic        [NUM_PORTS-1:0]              ingress_busy;
+  logic        [NUM_PORTS-1:0]              ingress_complete;
+  logic        [NUM_PORTS-1:0]              rx_complete;  // received last word not yet stored
   logic        [NUM_PORTS-1:0]              raw_rx_valid;
   logic        [NUM_PORTS-1:0]              tx_mark;
   logic        [NUM_PORTS-1:0]              tx_mark_sent;
@@ -376,8 +378,11 @@ module tls_switch
         .cfg_rsp_i      (cfg_rsp),
         .err_valid_o    (ing_err_valid[p]),
         .err_o          (ing_err[p]),
-        .busy_o         (ingress_busy[p])
+        .busy_o         (ingress_busy[p]),
+        .complete_o     (ingress_complete[p])
     );
+
+    assign rx_complete[p] = ingress_complete[p] || (rx_valid[p] && rx_beat[p].eop);
 
     for (genvar e = 0; e < NUM_PORTS; e++) begin : g_rel
       assign rel_to_port[e] = rel_valid[e] && (rel[e].src == tls_port_t'(p));
@@ -651,6 +656,7 @@ module tls_switch
       .rx_valid_i      (raw_rx_valid),
       .upsize_busy_i   (upsize_busy),
       .ingress_busy_i  (ingress_busy),
+      .rx_complete_i   (rx_complete),
       .buf_holds_i     (buf_holds),
       .fc_pending_i    (fc_pending),
       .queued_i        (queued),
