@@ -18,17 +18,21 @@ module tls_ingress
     input  logic                          out_ready_i,
     output tls_ing_word_t                 out_word_o,
     output tls_desc_t                     out_desc_o,       // valid with the first word
+    output logic          [NUM_PORTS-1:0] routed_o,         // per egress, word 0 not yet taken
     output logic                          cfg_req_valid_o,
     output tls_cfg_req_t                  cfg_req_o,
     input  logic                          cfg_rsp_valid_i,
     input  tls_cfg_rsp_t                  cfg_rsp_i,
     output logic                          err_valid_o,
     output tls_err_t                      err_o,
-    output logic                          busy_o
+    output logic                          busy_o,
+    output logic                          complete_o        // a received last word not yet taken
 );
 
   localparam int unsigned SKID_DEPTH = 2;
   localparam int unsigned SKID_CNT_W = $clog2(SKID_DEPTH + 1);
+  localparam int unsigned PIPE_DEPTH = SKID_DEPTH + 3;  // skid and three stages
+  localparam int unsigned PIPE_CNT_W = $clog2(PIPE_DEPTH + 1);
   localparam int unsigned LEN_W = 11;  // dwords of one TLP, at most 1029
   localparam int unsigned NWORDS_W = 8;
   localparam int unsigned HDR_DW_W = 3;
@@ -41,6 +45,7 @@ module tls_ingress
   localparam logic [UP_DWC_W-1:0] CPL_HDR_DW = UP_DWC_W'(3);
   localparam logic [UP_DWC_W-1:0] MSG_HDR_DW = UP_DWC_W'(4);
   localparam tls_mask_t PORT_MASK = tls_mask_t'({NUM_PORTS{1'b1}});
+  localparam logic [NUM_PORTS-1:0] SELF_OR_UP = NUM_PORTS'(1) | (NUM_PORTS'(1) << PORT);
 
   // Stage 1 results
   typedef struct packed {
@@ -172,6 +177,28 @@ module tls_ingress
   end
 
   assign busy_o = !skid_empty || s1_valid_q || s2_valid_q || s3_valid_q || cfg_wait_q;
+
+  // COMPLETE TLPS
+  logic [PIPE_CNT_W-1:0] complete_count_q;  // last words between the input and the buffer
+  logic in_last;
+  logic out_last;
+
+  assign in_last  = in_fire && in_beat_i.eop;
+  assign out_last = out_fire && out_word_o.eop;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      complete_count_q <= '0;
+    end else if (port_rst_i) begin
+      complete_count_q <= '0;
+    end else if (in_last && !out_last) begin
+      complete_count_q <= complete_count_q + 1'b1;
+    end else if (!in_last && out_last) begin
+      complete_count_q <= complete_count_q - 1'b1;
+    end
+  end
+
+  assign complete_o = complete_count_q != '0;
 
   // STAGE 1 LENGTHS AND BUS CHECKS
   /* verilator lint_off UNUSEDSIGNAL */ tls_hdr_dw0_t src_dw0;  /* verilator lint_on UNUSEDSIGNAL */  // header view
@@ -561,6 +588,7 @@ module tls_ingress
   assign out_word_o.rx_err = s3_rx_err_q;
   assign out_word_o.data = s3_data_q;
   assign out_desc_o = s3_desc_q;
+  assign routed_o = (s3_valid_q && s3_sop_q) ? s3_desc_q.egress_mask[NUM_PORTS-1:0] : '0;
   assign cfg_req_valid_o = cfg_req_valid_q;
   assign cfg_req_o = cfg_req_q;
   assign err_valid_o = out_fire && s3_eop_q && s3_log_fire_q;
@@ -647,6 +675,12 @@ module tls_ingress
       out_valid_o && out_word_o.sop |-> (out_desc_o.egress_mask & ~PORT_MASK) == '0)
   else $error("tls_ingress: egress mask beyond the ports of the build");
 
+  a_route_live :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s3_load && s2_beat_q.sop |->
+      (desc_d.egress_mask[NUM_PORTS-1:0] & ~port_live_i & ~SELF_OR_UP) == '0)
+  else $error("tls_ingress: word 0 routed to a downstream port that is not open");
+
   a_consume_upstream :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       out_valid_o && out_word_o.sop && out_desc_o.info.action == ACT_CONSUME |->
@@ -675,6 +709,15 @@ module tls_ingress
   a_cfg_fence :
   assert property (@(posedge clk_i) disable iff (!rst_ni) cfg_wait_q |-> !s1_valid_q && !s2_valid_q)
   else $error("tls_ingress: word decoded behind a pending configuration write");
+
+  a_complete_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(complete_count_q) <= PIPE_DEPTH)
+  else $error("tls_ingress: more last words counted than the pipeline holds");
+
+  a_complete_offered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      out_valid_o && out_word_o.eop |-> complete_o)
+  else $error("tls_ingress: last word offered with none counted");
 
   a_busy_holds :
   assert property (@(posedge clk_i) disable iff (!rst_ni) in_fire |=> busy_o);
