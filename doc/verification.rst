@@ -261,6 +261,19 @@ reset_posted_log      posted writes from the root and from a peer dropped from
                       a resetting port's queue, by Secondary Bus Reset and by
                       link down, leave the error status of the source and
                       egress bridges unchanged
+reset_held_route      port 1 gives one credit of each type and returns none,
+                      port 0's partner spends all but one header credit on
+                      TLPs for port 1 with five MWrs discarded by ``rx_err``
+                      among them, and a CplD, MWr or MRd of one beat for
+                      port 2 arrives. The test fails unless its last beat is
+                      taken and it is still not sent when port 2's link
+                      drops, and it prints the cycles between the two. Port
+                      1 is released after the reset. The TLP never reaches
+                      port 2, the MRd gets one UR, and port 2 comes back
+                      with traffic both ways
+reset_held_peer       the same from port 3 with TLPs of two beats, where
+                      port 2 resets by Secondary Bus Reset for two of the
+                      kinds and by link down for one
 ====================  ==========================================================
 
 Each reset test sends a request in the first cycle the port accepts after
@@ -275,7 +288,11 @@ first. The link BFM reports the beats of every TLP it discards. A TLP routed
 to a downstream port within 8 cycles of the port going down or coming back,
 or before the port has raised ``fc_init_ready`` after its reset, may be
 forwarded or ended at ingress, because the end of a port reset is not seen
-at the ports before then.
+at the ports before then. A TLP whose first 256 bits were routed to a port
+more than 8 cycles before the model saw that port's reset begin is never
+accepted there after the reset, even where it was predicted after the reset
+or was optional, and a request among them owes its UR as if it had been
+queued.
 
 The sweeps of ``l1_race``, ``pm_link_up`` and ``pme_sleep`` count
 how often they met their corner, and each fails if it never did. The

@@ -518,6 +518,8 @@ package tb_tls_model_pkg;
     tb_expect stale[MAX_PORTS][$];
     // Last port reset of each downstream port, and requests whose outcome waits on one
     longint unsigned reset_cycle[MAX_PORTS];
+    longint unsigned reset_start[MAX_PORTS];  // first cycle the model saw the last reset
+    bit reset_open[MAX_PORTS];  // that reset has not yet ended at the port
     tb_reset_np cut[$];
     longint unsigned not_ready[MAX_PORTS];  // last cycle a port showed fc_init_ready low
     // Alternatives of TLPs decoded in an update window
@@ -542,6 +544,8 @@ package tb_tls_model_pkg;
         locked[p] = 0;
         reset_prev[p] = 1;
         reset_cycle[p] = 0;
+        reset_start[p] = 0;
+        reset_open[p] = 0;
         not_ready[p] = 0;
         for (int x = 0; x < 4; x++) intx_port[p][x] = 0;
       end
@@ -613,6 +617,8 @@ package tb_tls_model_pkg;
       for (int p = 0; p < NUM_PORTS; p++) begin
         port[p].abandoned_q.delete();
         reset_cycle[p] = 0;
+        reset_start[p] = 0;
+        reset_open[p] = 0;
       end
     endfunction
 
@@ -831,6 +837,10 @@ package tb_tls_model_pkg;
       bit unsure = (egress != 0) && (live_change[egress] + 8 >= t.sop_cycle ||
                                      (port_live(egress) && not_ready[egress] + 8 >= t.sop_cycle));
       tb_expect e;
+      if (routed_before_reset(t, egress)) begin
+        held_past_reset(t, egress);
+        return;
+      end
       if (unsure && t.cls() == TB_NP && !dry) begin
         tb_expect u = expect_tlp(switch_cpl(t, t.src, STATUS_UR, 0, 0), t.src, GEN_SRC, t, 0);
         u.optional = 1;
@@ -844,6 +854,31 @@ package tb_tls_model_pkg;
       end
       e = expect_tlp(copy, egress, t.src, t, 0);
       if (unsure) e.optional = 1;
+    endfunction
+
+    // The header was routed to the egress well before its last reset began, and the rest of
+    // the TLP arrived after it. Such a TLP may never be sent on the new link.
+    function bit routed_before_reset(tb_tlp t, int unsigned egress);
+      return egress != 0 && reset_start[egress] != 0 && t.head_cycle + 8 < reset_start[egress];
+    endfunction
+
+    // A request among them is answered as if it had been queued, unless the port had started it
+    function void held_past_reset(tb_tlp t, int unsigned egress);
+      tb_expect stub;
+      if (dry) begin
+        dry_outcome = {dry_outcome, $sformatf(" held%0d", egress)};
+        return;
+      end
+      drops[E_NONE]++;
+      if (t.cls() != TB_NP) return;
+      stub = new();
+      stub.tlp = t.copy();
+      stub.src = t.src;
+      stub.egress = egress;
+      stub.cls = TB_NP;
+      stub.eop_cycle = cycle;
+      queue_reset_answer(stub, egress);
+      cut[$].reset_seen = 1;
     endfunction
 
     // Called every cycle to note when a downstream port goes down or comes back
@@ -870,6 +905,8 @@ package tb_tls_model_pkg;
           port_reset(p);
         reset_prev[p] = in_reset;
         if (!port[p].fc_init_ready) not_ready[p] = cycle;
+        if (reset_open[p] && port[p].fc_init_ready && !in_reset && cycle > reset_start[p] + 2)
+          reset_open[p] = 0;
       end
       resolve_resets();
     endfunction
@@ -1215,16 +1252,23 @@ package tb_tls_model_pkg;
     endfunction
 
     // Port reset of a downstream port as the model sees it
-    // TLPs queued for the port are dropped and may never be sent on the new link. An entry
-    // already optional met the reset in its decode window and keeps its freedom, but a
-    // completion built by the switch for this port is dropped whatever its state, because it
-    // would reach the device that came up after the reset.
+    // TLPs queued for the port are dropped and may never be sent on the new link. An optional
+    // entry whose header came within 8 cycles before the reset, or during it, met the reset in
+    // its decode window and keeps its freedom, and so does one of several egresses of a
+    // register update window. A completion built by the switch for this port is dropped
+    // whatever its state, because it would reach the device that came up after the reset.
     function void port_reset(int unsigned p);
       tb_expect keep[$];
       reset_cycle[p] = cycle;
+      if (!reset_open[p]) begin
+        reset_open[p]  = 1;
+        reset_start[p] = cycle;
+      end
       foreach (pend[p][i]) begin
         tb_expect e = pend[p][i];
-        if (e.optional && e.src != GEN_SRC) begin
+        if (e.optional && e.src != GEN_SRC &&
+            (e.alt_group >= 0 || e.head_cycle + 8 >= reset_start[p]))
+        begin
           keep.push_back(e);
           continue;
         end

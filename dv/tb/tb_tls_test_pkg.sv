@@ -1326,6 +1326,7 @@ package tb_tls_test_pkg;
         "reset_peer_sbr", "reset_source_down", "reset_sbr_pulse", "reset_port_pulse",
             "reset_posted_log":
         reset_outcome_pre_reset();
+        "reset_held_route", "reset_held_peer": held_route_pre_reset();
         "order_np": begin
           model.port[0].set_partner_credits(8, 64, 2, 2, 8, 64);
           model.port[1].set_partner_credits(8, 64, 2, 2, 8, 64);
@@ -1403,6 +1404,8 @@ package tb_tls_test_pkg;
         "reset_port_pulse": test_reset_port_pulse();
         "reset_cut_np": test_reset_cut_np();
         "reset_posted_log": test_reset_posted_log();
+        "reset_held_route": test_reset_held_route();
+        "reset_held_peer": test_reset_held_peer();
         default: $fatal(1, "no test named %s", test_name);
       endcase
       finish_test();

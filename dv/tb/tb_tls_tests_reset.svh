@@ -484,3 +484,189 @@
         drain();
       end
     endtask
+
+    // TLP HELD AT A FULL SOURCE BUFFER ACROSS THE EGRESS RESET
+    // Port b gives one credit of each type and holds its returns, so everything source port s
+    // sends it stays buffered. The partner of s spends all but one header credit on such TLPs,
+    // and five MWrs discarded with rx_err sit behind them, so every entry of s is held. A TLP
+    // of at most 256 bits for port e then arrives. It is routed while e is live but may not
+    // find an entry. Port e resets and only then is port b released, so the TLP must never
+    // reach the new link, and a read among them gets exactly one UR at s.
+    localparam int unsigned HELD_DISCARDS = 5;
+
+    function void held_route_pre_reset();
+      model.port[1].set_partner_credits(1, 64, 1, 8, 1, 64);
+    endfunction
+
+    function tb_expect find_expect(int unsigned p, tb_tlp t);
+      foreach (model.pend[p][i]) if (model.pend[p][i].tlp.dw == t.dw) return model.pend[p][i];
+      return null;
+    endfunction
+
+    function tb_requester requester_at(int unsigned s);
+      return (s == 0) ? root.req : env.ep[s].req;
+    endfunction
+
+    // Take the partner's only credit of each type at port b
+    task plug_all_credits(int unsigned s, int unsigned b);
+      tb_requester r = requester_at(s);
+      hold_credit_returns(b, 1);
+      mem_write(s, r.id, bar0[b] + 64'h7000, 4);
+      mem_read(s, r, bar0[b] + 64'h7040, 4, 0, 0);
+      model.port[s].send(make_cpl(STATUS_SC, r.id, env.ep[b].req.id, 10'h3f0, 4, 0,
+                                  '{random_dw()}));
+      wait_send_q_empty(s);
+      wait_reads(r);
+      wait_cycles(60);
+      if (model.pending_count(b, 0) != 0)
+        $fatal(1, "%s: the plugs never reached port %0d", test_name, b);
+    endtask
+
+    // Every entry of port s held by TLPs for port b, one header credit of the kind left
+    task fill_source(int unsigned s, int unsigned b, tb_kind_e kind);
+      tb_requester r = requester_at(s);
+      int unsigned posted = spec_credit(s, 0, 0) - HELD_DISCARDS - ((kind == K_MWR) ? 1 : 0);
+      int unsigned nonposted = spec_credit(s, 1, 0) - ((kind == K_MRD) ? 1 : 0);
+      int unsigned completions = spec_credit(s, 2, 0) - ((kind == K_CPLD) ? 1 : 0);
+      bit [63:0] base = bar0[b] + 64'h8_0000 + 64'h1_0000 * s;
+      for (int k = 0; k < posted; k++) begin
+        model.port[s].send(make_mem(1, base + 64'h10 * k, 1, 4'hf, 4'h0, r.id, 0,
+                                    '{random_dw()}));
+        if (k == 1) begin
+          for (int d = 0; d < HELD_DISCARDS; d++) begin
+            bit [31:0] payload[$];
+            tb_tlp t;
+            for (int i = 0; i < 8; i++) payload.push_back(random_dw());
+            t = make_mem(1, base + 64'h4000 + 64'h40 * d, 8, 4'hf, 4'hf, r.id, 0, payload);
+            t.inject_err = 1;
+            model.port[s].send(t);
+          end
+        end
+      end
+      for (int k = 0; k < nonposted; k++) mem_read(s, r, base + 64'h2000 + 64'h40 * k, 16, 0, 0);
+      for (int k = 0; k < completions; k++)
+      model.port[s].send(make_cpl(STATUS_SC, r.id, env.ep[b].req.id, 10'(k), 4, 0,
+                                  '{random_dw()}));
+    endtask
+
+    function tb_tlp held_target(int unsigned s, int unsigned e, tb_kind_e kind, output int tag);
+      tb_requester r = requester_at(s);
+      tb_tlp t;
+      tag = -1;
+      case (kind)
+        K_CPLD: t = make_cpl(STATUS_SC, r.id, env.ep[e].req.id, 10'h2a5, 4, 0, '{random_dw()});
+        K_MWR: t = make_mem(1, bar0[e] + 64'h5000, 2, 4'hf, 4'hf, r.id, 0, '{random_dw(),
+                                                                              random_dw()});
+        default: begin
+          tag = r.alloc_tag();
+          if (tag < 0) $fatal(1, "%s: no free tag at port %0d", test_name, s);
+          t = make_mem(0, bar0[e] + 64'h5000, 4, 4'hf, 4'hf, r.id, 10'(tag));
+          r.track_read(t, shadow, 0);
+        end
+      endcase
+      return t;
+    endfunction
+
+    task held_route_round(int unsigned s, int unsigned b, int unsigned e, tb_kind_e kind,
+                          bit by_sbr);
+      tb_requester r = requester_at(s);
+      tb_tlp target;
+      tb_expect routed;
+      int tag;
+      int unsigned waited = 0;
+      longint unsigned last_beat;
+      longint unsigned reset_at;
+      longint unsigned failed = r.reads_failed;
+      bit [31:0] control;
+      string how = by_sbr ? "Secondary Bus Reset" : "link down";
+
+      if (by_sbr) bridge_rd(e, 15, control);
+      env.ep[b].req.foreign_ok = 1;
+      plug_all_credits(s, b);
+      fill_source(s, b, kind);
+      target = held_target(s, e, kind, tag);
+      model.port[s].send(target);
+
+      // the target is routed to port e and must then wait at port s
+      while (target.sop_cycle == 0) begin
+        if (waited++ > 4000)
+          $fatal(1, "%s: case not reached, port %0d never took %s", test_name, s,
+                 target.describe());
+        @(tick);
+      end
+      while (model.port[s].rx_busy) @(tick);
+      @(tick);
+      routed = find_expect(e, target);
+      if (routed == null || routed.optional)
+        $fatal(1, "%s: case not reached, %s was not routed to live port %0d",
+               test_name, target.describe(), e);
+      last_beat = routed.eop_cycle;
+      wait_cycles(rand_range(100, 200));
+      if (routed.seen)
+        $fatal(1, "%s: case not reached, port %0d sent %s at once", test_name, e,
+               target.describe());
+
+      // reset of port e while the target waits
+      if (by_sbr) begin
+        fork
+          catch_resets(1 << e);
+          bridge_wr(e, 15, control | SBR_MASK);
+        join
+      end else begin
+        model.port[e].link_enable = 0;
+        catch_resets(1 << e);
+      end
+      reset_at = model.reset_cycle[e];
+      if (routed.seen || reset_at <= last_beat)
+        $fatal(1, "%s: case not reached, %s left before the reset", test_name,
+               target.describe());
+      $display("%s: %s from port %0d to port %0d waited %0d cycles %s (%s)", test_name,
+               target.describe(), s, e, reset_at - last_beat,
+               "from its last beat to the reset condition", how);
+      wait_cycles(rand_range(20, 40));
+      env.ep[e].reset();
+      eager_write(e);
+      if (by_sbr) bridge_wr(e, 15, control);
+      else model.port[e].link_enable = 1;
+      wait_cycles(rand_range(40, 80));
+
+      // release port b, then every outcome
+      hold_credit_returns(b, 0);
+      wait_ports_ready(1 << e, test_name, 40000);
+      wait_outcomes(60000);
+      wait_reads(r);
+      if (kind == K_MRD && (r.reads_failed != failed + 1 || r.reads.exists(tag)))
+        $fatal(1, "%s: the held read got %0d UR completions", test_name,
+               r.reads_failed - failed);
+      $display("%s: %s", test_name, (kind == K_MRD) ? "the held read got one UR" :
+               "the held TLP was dropped");
+      drain();
+      env.ep[b].req.foreign_ok = 0;
+      enumerate();
+      settle();
+      traffic_after_reset(e, b);
+      drain();
+    endtask
+
+    // The seed picks the kind that goes first, because a failure ends the test
+    function tb_kind_e held_kind(int unsigned k);
+      tb_kind_e kinds[3] = '{K_CPLD, K_MWR, K_MRD};
+      int unsigned seed = 1;
+      void'($value$plusargs("seed=%d", seed));
+      return kinds[(seed + k) % 3];
+    endfunction
+
+    // From port 0, whose full buffer takes no configuration write, so the reset is link down
+    task test_reset_held_route();
+      enumerate();
+      settle();
+      for (int k = 0; k < 3; k++) held_route_round(0, 1, 2, held_kind(k), 0);
+    endtask
+
+    // From port 3, by Secondary Bus Reset for two of the kinds and link down for one
+    task test_reset_held_peer();
+      if (NUM_DSP < 3) $fatal(1, "reset_held_peer: needs three downstream ports");
+      enumerate();
+      settle();
+      for (int k = 0; k < 3; k++) held_route_round(3, 1, 2, held_kind(k), k != 1);
+    endtask
