@@ -157,7 +157,8 @@ with OpenROAD-flow-scripts (`FLOW_HOME`).
   * A TLP routed to a live port that waits at its source buffer's input
     (no free header entry, because discarded copies hold the spares) past
     that port's reset and drain is sent to the device that came up after
-    the reset.
+    the reset. The tests `reset_held_route` and `reset_held_peer` fail on
+    it and are listed as known failures.
   * A completely received TLP still in the ingress pipeline when its own
     port's reset begins is cleared instead of forwarded (same wait).
   * A non-posted request that ends poisoned after its first word was
