@@ -223,7 +223,7 @@ Changes of the port reset and PME_TO_Ack round
 The fixes above, the early drop of a failed TLP before an egress offers it,
 and the withdrawal of a staged generated message were reviewed again from
 the requirements, the interface specification and the design notes, with
-no RTL. Row 1 was then checked against the RTL.
+no RTL. Row 1 was then checked against the RTL, and rows 2 and 3 were fixed.
 
 ==  ==========================================================  ========  ====================================================  ==========================
 #   Failing case                                                Severity  Fix                                                   Covered by
@@ -232,13 +232,13 @@ no RTL. Row 1 was then checked against the RTL.
     while the early failure check names the entry being                   written as failed only while the buffer shows a
     written, so the last stored (clean) TLP is dropped                    write in progress, and a TLP that is never stored
                                                                           starts none. The notes now say so
-2   A TLP routed to a live port waits at its source buffer's    serious   not fixed yet: keep the egress draining until no      none yet
-    input (no free header entry, because discarded copies                 source holds a word 0 routed to it that its buffer
-    hold the spares) past that port's reset and drain, and                has not taken
+2   A TLP routed to a live port waits at its source buffer's    serious   the egress drains until no source holds a word 0      reset_held_route,
+    input (no free header entry, because discarded copies                 routed to it that its buffer has not taken, and a     reset_held_peer
+    hold the spares) past that port's reset and drain, and                link in flight counts as queued
     is then sent to the device that came up after the reset
-3   A completely received TLP still in the ingress pipeline     serious   not fixed: hold the rise of the port reset while      none yet
-    of a port whose reset begins is cleared, although the                 the ingress holds a complete TLP
-    specification forwards such TLPs (same wait as row 2)
+3   A completely received TLP still in the ingress pipeline     serious   the drain lasts until the port's upsizer and          none yet
+    of a port whose reset begins is cleared, although the                 ingress hold no complete TLP, and only then the
+    specification forwards such TLPs (same wait as row 2)                 port reset rises
 4   A non-posted request that ends poisoned after its first     minor     not fixed: keep such a request held until its own     none yet
     word was offered still sends its first-beat pulse, which              pulse, or tag each mark
     releases the next held request early, so a reset right

@@ -541,8 +541,8 @@ Upstream L1
 ~~~~~~~~~~~
 
 The switch is idle when every port is idle for L1 and no downstream port is
-between the appearance of a reset condition and the end of its drain (8
-cycles). Port 0 requests L1 only when the upstream L1 timer has run out
+between the appearance of a reset condition and the end of its drain (see
+Resets). Port 0 requests L1 only when the upstream L1 timer has run out
 counting from the cycle the switch went idle, and every downstream port is in
 L1 or down. A downstream port is in L1 when its link shows L1 after an
 accepted request, and it is down only while its link is down, its bridge's
@@ -858,7 +858,9 @@ A port reset has these effects:
   been applied. The port's credits then start from their advertised values.
 
 A port reset starts with a drain of 8 cycles from the appearance of its
-condition. A condition that goes away during the drain still resets the port
+condition. The drain lasts longer while a TLP the port has received
+completely is still on its way into the switch, so that it is forwarded as
+stated above. A condition that goes away during the drain still resets the port
 for at least one cycle. Every rule here that speaks of a reset beginning
 means the appearance of its condition.
 

@@ -154,13 +154,6 @@ with OpenROAD-flow-scripts (`FLOW_HOME`).
   egress has started, so those copies always end poisoned.
 * A review of this round's changes (design review document, last table)
   found faults that are not fixed yet:
-  * A TLP routed to a live port that waits at its source buffer's input
-    (no free header entry, because discarded copies hold the spares) past
-    that port's reset and drain is sent to the device that came up after
-    the reset. The tests `reset_held_route` and `reset_held_peer` fail on
-    it and are listed as known failures.
-  * A completely received TLP still in the ingress pipeline when its own
-    port's reset begins is cleared instead of forwarded (same wait).
   * A non-posted request that ends poisoned after its first word was
     offered releases the next held request early, so a reset right after
     leaves that request with no UR.
@@ -168,6 +161,8 @@ with OpenROAD-flow-scripts (`FLOW_HOME`).
   * During a PME_TO_Ack collection, a port's answer to the first
     PME_Turn_Off also counts for a second one it has not seen yet, as the
     specification's rule for a joined collection allows.
+* The longer drain that keeps a completely received TLP from being cleared
+  by its own port's reset has no test that reaches it.
 * 112 completion header credits cover a 1 us round trip only for
   completions of 128 bytes or more. Completions of 64 bytes reach about 61%
   of line rate at that round trip.
