@@ -180,8 +180,9 @@ with OpenROAD-flow-scripts (`FLOW_HOME`).
   RTL and have no directed test. The six fault runs of that model have
   top-level tests only where the design review's last table names one.
 * Continuous integration misses its ten-minute aim. The last full
-  `.ci/run` on a fresh clone took 1798 s (about 30 minutes) on the 8-core
-  machine while other work shared it, nearly all of it compiling the 38
+  `.ci/run` on a fresh clone took 892 s (about 15 minutes) on the 8-core
+  machine while a synthesis run used two of its cores, and an earlier one
+  1798 s while more work shared it. Nearly all of it is compiling the 38
   Verilator models (verification document, Continuous integration time).
 * `make pnr`, the gate-level run from unknown values and hold repair are
   not done.
