@@ -39,19 +39,28 @@ module tls_switch
       .rst_no(core_rst_n)
   );
 
-  // The clock gates take the core reset from a synchronizer of their own, because core_rst_n
-  // fans out to every register and has no buffer tree as a data net before placement. The
-  // third stage keeps synthesis from merging it into u_core_sync, and holds the gates open one
-  // cycle past the reset.
-  logic gate_rst_n;
+  // The clock gates stay open while the upstream link asks for a core reset and for three
+  // cycles after, one past the release of core_rst_n. They take this from the link inputs and
+  // flops of their own, never from core_rst_n, which fans out to every register and has no
+  // buffer tree as a data net before placement.
+  localparam int unsigned GATE_HOLD = 3;
 
-  tls_reset_sync #(
-      .STAGES(3)
-  ) u_gate_sync (
-      .clk_i (clk_i),
-      .rst_ni(core_rst_req_n),
-      .rst_no(gate_rst_n)
-  );
+  logic                 link_reset;
+  logic [GATE_HOLD-1:0] gate_hold_q;
+  logic                 gate_force;
+
+  assign link_reset = !up_req_i.link_up || up_req_i.hot_reset ||
+      (up_req_i.link_state == LINK_HOT_RESET);
+
+  always_ff @(posedge clk_i or negedge por_rst_n) begin
+    if (!por_rst_n) begin
+      gate_hold_q <= '1;
+    end else begin
+      gate_hold_q <= {gate_hold_q[GATE_HOLD-2:0], link_reset};
+    end
+  end
+
+  assign gate_force = link_reset || (gate_hold_q != '0);
 
   // A port shows no handshake while any of its resets is in force, including the cycles the
   // reset synchronizer needs to follow the link.
@@ -261,7 +270,7 @@ module tls_switch
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_clock_gate
     tls_clock_gate u_gate (
         .clk_i    (clk_i),
-        .en_i     (dp_clk_en[p] || !gate_rst_n),
+        .en_i     (dp_clk_en[p] || gate_force),
         .test_en_i(test_en_i),
         .gclk_o   (dp_clk[p])
     );
@@ -680,6 +689,10 @@ module tls_switch
 `ifndef SYNTHESIS
   a_upstream_never_port_reset :
   assert property (@(posedge clk_i) disable iff (!core_rst_n) !port_rst[0]);
+
+  a_gates_open_in_core_reset :
+  assert property (@(posedge clk_i) disable iff (!por_rst_n) !core_rst_n |-> gate_force)
+  else $error("tls_switch: a clock gate may close while the core is in reset");
 
   a_tx_stable_until_ready :
   assert property (@(posedge clk_i) disable iff (!core_rst_n)
