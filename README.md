@@ -88,16 +88,17 @@ ordering queues. Runs that still fail are in the known issues.
 | max-payload posted writes from every downstream port to port 0 at link rate | at least 95% of port 0's link rate | 98% (N = 4), 97% (N = 2) | `make test` (upstream_rate) |
 
 Synthesis of the default build for ASAP7 at 533 MHz (`make synth`, before
-placement, ideal clocks), run on this RTL before its last two small changes
-(the link of a dropped PME_Turn_Off in the source buffer and the staging of
-generated messages):
+placement, ideal clocks), run on this RTL before its last two changes (the
+held-route drain of the port reset, and the clock gates held open from the
+link inputs instead of a reset synchronizer of their own):
 
 | Figure | Value |
 | --- | --- |
-| cells | 601,489 |
+| cells | 605,276 |
 | macros | 106 (22 fakeram7_256x256, 84 fakeregfile_128x64) |
-| worst setup slack, slow corner | +88.1 ps (an input path, port 4 `link_state` to the egress arbiter) |
-| worst setup slack from a register, slow corner | +164.1 ps |
+| worst setup slack, slow corner | -174,575 ps, one path: the core reset net, unbuffered before placement with 31,652 loads, into the clock gates' reset synchronizer (removed by the last change, not yet synthesized again) |
+| worst setup slack of every other path | +56.3 ps (an input path, port 3 `link_state` to the egress arbiter) |
+| worst setup slack from a register | +173.8 ps |
 | worst hold slack, fast corner | -1.4 ps (flop outputs straight into macro write data, before hold repair) |
 
 ## Repository
@@ -184,6 +185,10 @@ with OpenROAD-flow-scripts (`FLOW_HOME`).
   machine while a synthesis run used two of its cores, and an earlier one
   1798 s while more work shared it. Nearly all of it is compiling the 38
   Verilator models (verification document, Continuous integration time).
+* The latest `make synth` run has one failing setup path, the unbuffered
+  core reset net used as data by the clock gates' reset synchronizer. The
+  RTL now takes the gates' reset hold from the link inputs and flops of
+  their own, and that change has not been synthesized yet.
 * `make pnr`, the gate-level run from unknown values and hold repair are
   not done.
 * No SymbiYosys proofs of the ordering queue, the credit counters or L1
