@@ -552,8 +552,9 @@ measured a run with every core of an idle machine.
 The full ``.ci/run`` on a fresh clone of the merged tree (every core,
 ``JOBS=8``, empty home folder and compiler cache) took 1798 s, about 30
 minutes, while a synthesis run on two cores and two other testbench builds
-shared the machine. A later run of the final tree, with only the synthesis
-run beside it, took 892 s, about 15 minutes. Both passed lint, elaboration,
-both unit testbenches, every regression run (173, then 181), the cocotb
-test (5 of 5) and every mutant row. The ten-minute aim is not met.
+shared the machine. A later run, with only a synthesis run on two cores
+beside it, took 892 s, about 15 minutes, and the run of the final tree,
+with synthesis on four cores beside it, 1156 s. All three passed lint,
+elaboration, both unit testbenches, every regression run (173, then 181),
+the cocotb test (5 of 5) and every mutant row. The ten-minute aim is not met.
 Compiling the 38 Verilator models remains the largest share, as above.

@@ -181,9 +181,10 @@ with OpenROAD-flow-scripts (`FLOW_HOME`).
   RTL and have no directed test. The six fault runs of that model have
   top-level tests only where the design review's last table names one.
 * Continuous integration misses its ten-minute aim. The last full
-  `.ci/run` on a fresh clone took 892 s (about 15 minutes) on the 8-core
-  machine while a synthesis run used two of its cores, and an earlier one
-  1798 s while more work shared it. Nearly all of it is compiling the 38
+  `.ci/run` on a fresh clone took 1156 s (about 19 minutes) on the 8-core
+  machine while a synthesis run used four of its cores. The best run, of
+  the tree before the last RTL change with synthesis on two cores, took
+  892 s, and an earlier one 1798 s while more work shared the machine. Nearly all of it is compiling the 38
   Verilator models (verification document, Continuous integration time).
 * The latest `make synth` run has one failing setup path, the unbuffered
   core reset net used as data by the clock gates' reset synchronizer. The
