@@ -186,10 +186,13 @@ with OpenROAD-flow-scripts (`FLOW_HOME`).
   the tree before the last RTL change with synthesis on two cores, took
   892 s, and an earlier one 1798 s while more work shared the machine. Nearly all of it is compiling the 38
   Verilator models (verification document, Continuous integration time).
-* The latest `make synth` run has one failing setup path, the unbuffered
-  core reset net used as data by the clock gates' reset synchronizer. The
-  RTL now takes the gates' reset hold from the link inputs and flops of
-  their own, and that change has not been synthesized yet.
+* `make synth` still fails setup on paths that use the core reset net as
+  data, which has no buffer tree before placement (31,652 loads). The
+  clock-gate path was removed by the last RTL change, and a run of the final
+  RTL (604,403 cells, 106 macros) then showed -179,253 ps from the core
+  reset synchronizer through the ports' open gating (`up_open`) to the
+  downstream outputs. The figures in the table above are from the run
+  before that change.
 * `make pnr`, the gate-level run from unknown values and hold repair are
   not done.
 * No SymbiYosys proofs of the ordering queue, the credit counters or L1
