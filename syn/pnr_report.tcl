@@ -1,6 +1,8 @@
-# Worst setup path at the slow corner and worst hold path at the fast corner, after
-# the flow's final extraction
-report_checks -path_delay max -scenes WC -format full_clock_expanded -digits 1 \
-  > $::env(REPORTS_DIR)/6_setup_wc.rpt
-report_checks -path_delay min -scenes BC -format full_clock_expanded -digits 1 \
-  > $::env(REPORTS_DIR)/6_hold_bc.rpt
+# Worst setup and hold paths at both corners, after the flow's final extraction
+foreach scene {WC BC} {
+  set corner [string tolower $scene]
+  report_checks -path_delay max -scenes $scene -format full_clock_expanded -digits 1 \
+    > $::env(REPORTS_DIR)/6_setup_${corner}.rpt
+  report_checks -path_delay min -scenes $scene -format full_clock_expanded -digits 1 \
+    > $::env(REPORTS_DIR)/6_hold_${corner}.rpt
+}
