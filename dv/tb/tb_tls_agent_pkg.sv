@@ -271,6 +271,7 @@ package tb_tls_agent_pkg;
     tb_port_ctl ctl;
     tb_requester req;
     tb_memory mem;
+    tb_memory io;
     int unsigned split_pct;
     int unsigned max_payload;
     int unsigned msgs[bit [7:0]];  // messages received, by code
@@ -282,6 +283,7 @@ package tb_tls_agent_pkg;
       req = new();
       req.name = "root";
       mem = new();
+      io = new();
       split_pct = 50;
       max_payload = MPS_BYTES;
     endfunction
@@ -294,6 +296,13 @@ package tb_tls_agent_pkg;
           tb_tlp out[$];
           split_read(t, 16'h0000, mem, max_payload, split_pct, out);
           foreach (out[i]) ctl.send(out[i]);
+        end
+        // I/O space of the host, every address backed
+        K_IOWR, K_IORD: begin
+          bit [31:0] payload[$];
+          if (t.kind() == K_IOWR) io.write_tlp(t);
+          else payload.push_back(io.read_dw(t.address()));
+          ctl.send(make_cpl(STATUS_SC, 16'h0000, t.requester_id(), t.tag(), 4, 0, payload));
         end
         K_MSG, K_MSGD: begin
           bit [23:0] key = {t.requester_id(), t.msg_code()};
