@@ -17,8 +17,9 @@ Testbench
   backpressure, advertises finite or infinite partner credits and returns
   them as it consumes TLPs, and answers power requests with an accept, a
   refusal or a delay;
-* a root BFM behind port 0, which enumerates the hierarchy depth first and
-  issues configuration, memory and I/O requests;
+* a root BFM behind port 0, which enumerates the hierarchy depth first,
+  issues configuration, memory and I/O requests, and answers memory reads and
+  I/O requests from below from its own memory and I/O space;
 * memory-backed endpoint BFMs behind the downstream ports, which answer reads
   with completions split on RCB boundaries, answer AtomicOps with the old
   value, and issue their own writes and reads upstream and to peers;
@@ -358,6 +359,36 @@ order_ido             posted writes from one port held at each egress by the
                       partner's credits, then a read and a completion with
                       IDO from a second ID of that port and a completion
                       with RO, which may pass them
+io_host               I/O writes and reads from every endpoint to host I/O
+                      space above the switch's windows, and from the root to
+                      every endpoint, with partial byte enables: each read
+                      returns what was written
+cfg_below             every downstream bridge given 16 buses, then Type 1
+                      writes and reads to buses above its secondary bus,
+                      which leave that port unchanged and are answered UR by
+                      the endpoint
+acs_bridges           source validation at every downstream bridge: a read
+                      with a foreign requester bus gets CA, a write is
+                      dropped, the status, first error pointer and header
+                      log name the read
+credit_zero_data      at every port the partner keeps its credits, and 64-byte
+                      writes, I/O writes or 64-byte completions use its data
+                      credits up with headers left: one more TLP of the
+                      class waits until the credits return
+owed_sleep            port 0's partner frees the credits of the last TLP
+                      only once every link is in L1, and must wake port 0
+                      to send the update, which later writes need
+pme_mix               PME_Turn_Off with port 1 down and the other ports in
+                      L1, and with port 2 awake beside them (its partner
+                      refuses every power request): one PME_TO_Ack
+bcast_poison          a broadcast with data from port 0 held before its last
+                      beat until every downstream egress has begun it, then
+                      ended with the RX error flag or two dwords short:
+                      every copy ends poisoned
+overflow_down         posted credits of each downstream port used up by
+                      writes held at a peer, then one more max-payload
+                      write: dropped, logged as Receiver Overflow at that
+                      bridge with ERR_FATAL, and no credit returned
 ====================  ==========================================================
 
 Each reset test sends a request in the first cycle the port accepts after

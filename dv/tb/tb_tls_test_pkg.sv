@@ -1313,6 +1313,7 @@ package tb_tls_test_pkg;
     `include "tb_tls_tests_reset.svh"
     `include "tb_tls_tests_kinds.svh"
     `include "tb_tls_tests_extra.svh"
+    `include "tb_tls_tests_holes.svh"
 
     task run();
       wait_cycles(3);
@@ -1338,6 +1339,7 @@ package tb_tls_test_pkg;
         end
         "order_ido":
         for (int p = 0; p < NUM_PORTS; p++) model.port[p].set_partner_credits(8, 64, 2, 2, 8, 64);
+        "credit_zero_data", "owed_sleep", "overflow_down": holes_pre_reset();
         default: ;
       endcase
       reset_dut();
@@ -1435,6 +1437,14 @@ package tb_tls_test_pkg;
         "power_retry": test_power_retry();
         "order_ido": test_order_ido();
         "rx_err_tail": test_rx_err_tail();
+        "io_host": test_io_host();
+        "cfg_below": test_cfg_below();
+        "acs_bridges": test_acs_bridges();
+        "credit_zero_data": test_credit_zero_data();
+        "owed_sleep": test_owed_sleep();
+        "pme_mix": test_pme_mix();
+        "bcast_poison": test_bcast_poison();
+        "overflow_down": test_overflow_down();
         default: $fatal(1, "no test named %s", test_name);
       endcase
       finish_test();
