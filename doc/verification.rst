@@ -948,6 +948,8 @@ completions with data from the switch to a     requests from below are answered 
 downstream port                                or CA, without data
 route-to-root messages to a downstream port    they leave by port 0 only
 broadcasts from a downstream port              unsupported and answered with UR
+a poisoned broadcast copy at egress 0          a broadcast leaves by downstream ports
+                                               only
 INTx and PME_TO_Ack from the root, or to a     they end at the switch, and the switch
 downstream port                                sends its own upstream only
 INTx from the switch as source                 the model gives an upstream INTx the
