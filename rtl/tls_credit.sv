@@ -702,6 +702,16 @@ module tls_credit
 
   a_closed_takes_nothing :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !open_q |-> !in_ready_o);
+
+  // PME_TURN_OFF WINDOWS
+  // The take masked the copies with the ports live in that cycle, so a port of the link's mask
+  // that is not live now saw its reset condition appear in the link cycle.
+  if (PORT == 0) begin : g_turn_off_cover
+    c_turn_off_reset_before_link :
+    cover property (@(posedge clk_i) disable iff (!rst_ni)
+        link_valid_q && link_q.info.turn_off
+        && ((link_q.egress_mask[NUM_PORTS-1:1] & ~port_live_i[NUM_PORTS-1:1]) != '0));
+  end
 `endif
 
 endmodule

@@ -126,6 +126,22 @@ module tls_pm_ack
     a_owes_only_when_given :
     assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(owes_q[p]) |-> $past(given[p]));
   end
+
+  // SAME-CYCLE WINDOWS
+  // A link in the cycle the last owed answer is consumed joins the collection instead of
+  // following its PME_TO_Ack.
+  c_turn_off_link_at_ack_request :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      turn_off_valid_i && pending_q && ((owes_q & ~answered) == '0));
+
+  // A port that owes a marker opens again no earlier than the cycle its marker link arrives here,
+  // and a copy arrives two cycles after its routing, so this point is never reached. The stale
+  // marking below is the nearest one.
+  c_copy_at_marker_link :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) (given & marker_link_i) != '0);
+
+  c_copy_marks_marker_stale :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) (given & held_q & ~marker_in) != '0);
 `endif
 
 endmodule

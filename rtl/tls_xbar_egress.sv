@@ -828,6 +828,52 @@ module tls_xbar_egress
 
   a_drop_count :
   assert property (@(posedge clk_i) disable iff (!rst_ni) discard_q |-> discard_left_q != '0);
+
+  // POISONED REQUEST BEFORE A RESET
+  // A request that ends poisoned before its first beat has left is held for its own pulse. The
+  // window opens when that pulse releases it while a later request still waits for its first
+  // beat, and closes at the next pulse.
+  if (HOLDS_NP) begin : g_poison_cover
+    logic [NP_WAIT-1:0] held_poisoned_q;  // per held request, head first
+    logic [NP_WAIT-1:0] held_poisoned_d;
+    logic later_unsent;
+    logic window_q;
+
+    assign later_unsent = (32'(held_count) > 1)
+        || (cur_q.valid && cur_q.started && np_forward && !cur_q.sop_sent);
+
+    always_comb begin
+      held_poisoned_d = held_poisoned_q;
+      if (held_pop) begin
+        held_poisoned_d = held_poisoned_q >> 1;
+      end
+      if (held_push) begin
+        held_poisoned_d[32'(held_count)-32'(held_pop)] = inject_poison;
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        held_poisoned_q <= '0;
+        window_q <= 1'b0;
+      end else begin
+        held_poisoned_q <= held_poisoned_d;
+        if (held_release && held_poisoned_q[0] && later_unsent && !drain_q) begin
+          window_q <= 1'b1;
+        end else if (sent_pulse_q || drain_q) begin
+          window_q <= 1'b0;
+        end
+      end
+    end
+
+    c_poison_np_held :
+    cover property (@(posedge clk_i) disable iff (!rst_ni) held_push && inject_poison);
+
+    c_poison_np_reset_window :
+    cover property (@(posedge clk_i) disable iff (!rst_ni) $rose(
+        drain_q
+    ) && window_q && !sent_pulse_q);
+  end
 `endif
 
 endmodule

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Merge the coverage data of a regression run and print RTL line, branch and functional figures."""
+"""Merge the coverage data of a regression run and print RTL line, branch, functional and cover window figures."""
 import argparse
 import fnmatch
 import glob
@@ -36,6 +36,7 @@ AREAS = {
 }
 
 POINT = re.compile(r"^C '(.*)' (\d+)$")
+USER_PAGE = "v_user/"
 
 
 def fail(message):
@@ -107,6 +108,79 @@ def read_exclusions(path):
                 entries.append({"kind": "bin", "pattern": fields[1], "reason": fields[2],
                                 "where": f"{path}:{number}", "used": 0})
     return entries
+
+
+def read_windows(path):
+    """Cover properties of the window list, as (label, module, test), in file order."""
+    windows = []
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            text = line.strip()
+            if not text or text.startswith("#"):
+                continue
+            fields = text.split()
+            if len(fields) != 3 or not fields[0].startswith("c_"):
+                fail(f"{path}:{number}: need 'LABEL MODULE TEST' with a label starting c_")
+            windows.append(tuple(fields))
+    if not windows:
+        fail(f"{path}: no windows")
+    if len({(label, module) for label, module, _test in windows}) != len(windows):
+        fail(f"{path}: a window is listed twice")
+    return windows
+
+
+def cover_key(fields, where):
+    """(label, module) of a cover property point. Verilator adds parameter suffixes to the module."""
+    label = fields.get("o")
+    module = fields["page"][len(USER_PAGE):].split("__")[0]
+    if not label or not module:
+        fail(f"{where}: cover property point without a label or module")
+    return label, module
+
+
+def run_window_hits(path, listed):
+    """Counts of the listed cover properties in one run's data file, read without a full parse."""
+    hits = defaultdict(int)
+    with open(path, errors="strict") as handle:
+        for line in handle:
+            if "\x02" + USER_PAGE not in line:
+                continue
+            match = POINT.match(line.rstrip("\n"))
+            if not match:
+                fail(f"{path}: cannot parse '{line[:80]}'")
+            key = cover_key(parse_point(match.group(1), path), path)
+            if key in listed:
+                hits[key] += int(match.group(2))
+    return hits
+
+
+def window_report(windows, covers, run_files):
+    """Print a line per window and return the problems: missing, never hit, or not listed."""
+    listed = {(label, module) for label, module, _test in windows}
+    per_run = {}
+    for name, path in run_files:
+        for key, count in run_window_hits(path, listed).items():
+            if count:
+                per_run.setdefault(key, []).append(f"{name} {count}")
+    problems = []
+    print("coverage: cover windows (label, module, test written for it, count, runs that hit it)")
+    for label, module, test in windows:
+        key = (label, module)
+        if key not in covers:
+            print(f"coverage:   {label:32} {module:16} {test:16} missing from the data")
+            problems.append(f"{label} missing")
+            continue
+        count = covers[key]
+        runs = ", ".join(per_run.get(key, [])) or "none"
+        print(f"coverage:   {label:32} {module:16} {test:16} {count:6d}  {runs}")
+        if count == 0:
+            problems.append(f"{label} never hit")
+    for label, module in sorted(set(covers) - listed):
+        print(f"coverage:   {label:32} {module:16} not in the window list")
+        problems.append(f"{label} not listed")
+    if problems:
+        print(f"coverage: windows failing: {', '.join(problems)}")
+    return problems
 
 
 def simulation_blocks(path):
@@ -201,6 +275,8 @@ def main():
     parser.add_argument("--list", default="dv/tests/cases/regression.list")
     parser.add_argument("--known", default="dv/tests/cases/known_failures.list")
     parser.add_argument("--exclusions", default="dv/tests/cases/coverage_exclusions.list")
+    parser.add_argument("--windows", default="dv/tests/cases/cover_windows.list",
+                        help="cover properties that must be hit")
     parser.add_argument("--out", default="build/coverage", help="folder of the merged data and the hole report")
     args = parser.parse_args()
     root = os.getcwd()
@@ -209,12 +285,15 @@ def main():
     # failure is merged without and still fails the target.
     runs = read_list(args.list)
     known = read_known(args.known)
+    windows = read_windows(args.windows)
     files = []
+    run_files = []
     unmeasured = []
     for test, seed_name, _seed, build_name in runs:
         path = os.path.join(args.data, f"{build_name}.{test}.{seed_name}.dat")
         if os.path.isfile(path):
             files.append(path)
+            run_files.append((f"{build_name} {test} {seed_name}", path))
         elif (test, seed_name, build_name) in known:
             unmeasured.append(f"{build_name} {test} {seed_name}")
         else:
@@ -235,9 +314,12 @@ def main():
     branch_count = defaultdict(int)
     other_pages = set()
     bins = {}
+    covers = defaultdict(int)
     for fields, count in points:
         page = fields["page"]
-        if page.startswith(("v_line/", "v_branch/")):
+        if page.startswith(USER_PAGE):
+            covers[cover_key(fields, merged)] += count
+        elif page.startswith(("v_line/", "v_branch/")):
             filename = rtl_file(fields["f"], root)
             if filename is None:
                 continue
@@ -265,6 +347,8 @@ def main():
         fail(f"coverage points of unexpected kinds: {', '.join(sorted(other_pages))}")
     if not line_count or not bins:
         fail("no RTL line or no covergroup bin in the merged data")
+    print(f"coverage: {len(files)} runs merged into {merged}")
+    window_problems = window_report(windows, covers, run_files)
 
     report = []
     lines_total = lines_hit = 0
@@ -336,7 +420,6 @@ def main():
     with open(report_path, "w") as handle:
         handle.write("\n".join(report) + "\n")
 
-    print(f"coverage: {len(files)} runs merged into {merged}")
     print(f"coverage: RTL lines     {lines_hit:6d} of {lines_total:6d} hit  {line_pct:5.1f}%  "
           f"(target {LINE_TARGET:.0f}%, {len(excluded_lines)} excluded)")
     print(f"coverage: RTL branches  {branches_hit:6d} of {branches_total:6d} hit  {branch_pct:5.1f}%  "
@@ -354,7 +437,9 @@ def main():
         print(f"coverage: no data from {len(unmeasured)} known failures: {', '.join(unmeasured)}")
     if missed:
         print(f"coverage: below target: {', '.join(missed)}")
-    return 1 if missed or unmeasured else 0
+    if window_problems:
+        print(f"coverage: {len(window_problems)} cover windows failing (listed above)")
+    return 1 if missed or unmeasured or window_problems else 0
 
 
 if __name__ == "__main__":
