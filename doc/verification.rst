@@ -824,7 +824,8 @@ every bin that cannot occur is left out by the exclusion list rather than
 in the covergroup. The script fails on a run that left no data file (a
 failing run writes none, so a known failure is merged without and still
 fails the target), on a line of the file it cannot parse, on a bin of a covergroup it cannot place,
-on an exclusion that matches nothing, and on a figure below its target.
+on an exclusion that matches nothing, on a figure below its target, and on a
+cover window (below) that is missing from the data or never hit.
 It writes every hole and every exclusion, with its hit count, to
 ``build/coverage/holes.txt``.
 
@@ -929,6 +930,70 @@ AER Completer Abort status                     the switch never detects a comple
 AER ACS Violation status of the upstream       ACS applies at downstream ports only
 bridge
 =============================================  ==========================================
+
+Cover windows
+~~~~~~~~~~~~~
+
+Some tests were written for windows that the ports cannot show they reach.
+Each such window has a cover property in the assertion section of the module
+whose state defines it, and ``dv/tests/cases/cover_windows.list`` names them
+with the test written for each. Verilator records a ``cover property`` under
+``--coverage-user`` as a point of kind ``user`` per instance.
+``scripts/coverage.py`` sums those over instances and builds, prints a line
+per window with its count and the runs that hit it, and fails when a listed
+window is missing from the data or never hit, and on a cover property that
+the list does not name.
+
+The counts below come from the nine runs of the four tests in the regression
+list, built by ``scripts/regress.py --coverage`` and merged by
+``scripts/coverage.py``. ``pme_take_reset``, ``pme_marker_copy`` and
+``reset_poison_np`` ran in the default build and with two downstream ports,
+and ``pme_ack_link`` also with eight. Every run passed.
+
+====================================  ===================  =======================================  ===============  =====
+Cover property                        Module               Window                                   Test             Count
+====================================  ===================  =======================================  ===============  =====
+``c_turn_off_reset_before_link``      tls_credit (port 0)  a downstream port in the mask of a       pme_take_reset   2
+                                                           PME_Turn_Off taken at port 0 whose
+                                                           reset condition appears in the link
+                                                           cycle, so it is not open there
+``c_turn_off_link_at_ack_request``    tls_pm_ack           a PME_Turn_Off linked in the cycle the   pme_ack_link     3
+                                                           answer that completes a collection is
+                                                           consumed, so it joins that collection
+``c_copy_at_marker_link``             tls_pm_ack           a copy given to a port in the cycle      pme_marker_copy  0
+                                                           its reset marker is linked
+``c_copy_marks_marker_stale``         tls_pm_ack           a copy given to a port while its         pme_marker_copy  4
+                                                           marker is in flight, which makes the
+                                                           marker stale
+``c_poison_np_held``                  tls_xbar_egress      a non-posted request that ends           reset_poison_np  0
+                                                           poisoned before its first beat has
+                                                           left, held for its own sent pulse
+``c_poison_np_reset_window``          tls_xbar_egress      that request released by its own pulse   reset_poison_np  0
+                                                           while a later request still waits for
+                                                           its first beat, and a port reset's
+                                                           drain beginning before the next pulse
+====================================  ===================  =======================================  ===============  =====
+
+``c_turn_off_reset_before_link`` and ``c_turn_off_link_at_ack_request`` were
+hit once in every run of their tests, and ``c_copy_marks_marker_stale``
+twice in each run of ``pme_marker_copy``. The three windows not hit are:
+
+* ``c_copy_at_marker_link`` cannot occur in this design. A port that owes a
+  marker is not live, and it opens again no earlier than the cycle its
+  marker link reaches ``tls_pm_ack``. A PME_Turn_Off is routed to the open
+  ports and reaches ``tls_pm_ack`` two cycles later, so a copy follows the
+  marker link by two cycles at the earliest and marks the marker stale
+  instead, which ``c_copy_marks_marker_stale`` counts. The window stays in
+  the list, so ``make coverage`` fails on it.
+* ``c_poison_np_held`` and ``c_poison_np_reset_window`` are not reached by
+  ``reset_poison_np``. The test lets the failing end arrive only once port
+  1's DLL has taken the AtomicOp's first beat, so the request ends poisoned
+  after that beat has left and is released as sent. No poisoned request is
+  held, so the case of the design review (Changes of the port reset and
+  PME_TO_Ack round, row 4) is not exercised. Reaching it needs port 1's
+  ``tx_ready`` held low while the AtomicOp's first beat is offered, the
+  failing end let in, and the link dropped after the AtomicOp's beats but
+  before the read's first beat is taken.
 
 Results
 ~~~~~~~
