@@ -742,9 +742,10 @@ downstream port and a pending flag:
 * The link sets the owes bit of every port in its egress mask. Port 0's
   buffer masks a PME_Turn_Off's egress mask with ``port_live`` in the cycle
   it takes the word, for the entry and the link alike, so a port that left
-  live after routing gets no copy and owes nothing. A port whose reset
-  condition appears in the link cycle has its copy queued and owes, and its
-  reset marker answers for it.
+  live after routing gets no copy and owes nothing. The owes bits are set
+  from that mask and ``port_open`` again in the link cycle, so a port whose
+  reset condition appears between the take and the link owes nothing
+  either.
 * An owes bit is cleared when egress 0 consumes that port's PME_TO_Ack, or a
   reset marker of that port that is not stale. A set in the same cycle wins
   over a clear, because the consumed answer is older than the copy.

@@ -993,8 +993,6 @@ Cover property                        Module               Window               
 ``c_turn_off_link_at_ack_request``    tls_pm_ack           a PME_Turn_Off linked in the cycle the   pme_ack_link     3
                                                            answer that completes a collection is
                                                            consumed, so it joins that collection
-``c_copy_at_marker_link``             tls_pm_ack           a copy given to a port in the cycle      pme_marker_copy  0
-                                                           its reset marker is linked
 ``c_copy_marks_marker_stale``         tls_pm_ack           a copy given to a port while its         pme_marker_copy  4
                                                            marker is in flight, which makes the
                                                            marker stale
@@ -1009,15 +1007,16 @@ Cover property                        Module               Window               
 
 ``c_turn_off_reset_before_link`` and ``c_turn_off_link_at_ack_request`` were
 hit once in every run of their tests, and ``c_copy_marks_marker_stale``
-twice in each run of ``pme_marker_copy``. The three windows not hit are:
+twice in each run of ``pme_marker_copy``. What was not hit:
 
-* ``c_copy_at_marker_link`` cannot occur in this design. A port that owes a
-  marker is not live, and it opens again no earlier than the cycle its
-  marker link reaches ``tls_pm_ack``. A PME_Turn_Off is routed to the open
-  ports and reaches ``tls_pm_ack`` two cycles later, so a copy follows the
-  marker link by two cycles at the earliest and marks the marker stale
-  instead, which ``c_copy_marks_marker_stale`` counts. The window stays in
-  the list, so ``make coverage`` fails on it.
+* A copy given to a port in the cycle its reset marker is linked cannot
+  occur in this design. A port that owes a marker is not live, and it opens
+  again no earlier than the cycle its marker link reaches ``tls_pm_ack``. A
+  PME_Turn_Off is routed to the open ports and reaches ``tls_pm_ack`` two
+  cycles later, so a copy follows the marker link by two cycles at the
+  earliest and marks the marker stale instead, which
+  ``c_copy_marks_marker_stale`` counts. ``tls_pm_ack`` asserts it
+  (``a_no_copy_at_marker_link``) in every run instead of covering it.
 * ``c_poison_np_held`` and ``c_poison_np_reset_window`` are not reached by
   ``reset_poison_np``. The test lets the failing end arrive only once port
   1's DLL has taken the AtomicOp's first beat, so the request ends poisoned

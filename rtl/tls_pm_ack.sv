@@ -135,10 +135,10 @@ module tls_pm_ack
       turn_off_valid_i && pending_q && ((owes_q & ~answered) == '0));
 
   // A port that owes a marker opens again no earlier than the cycle its marker link arrives here,
-  // and a copy arrives two cycles after its routing, so this point is never reached. The stale
-  // marking below is the nearest one.
-  c_copy_at_marker_link :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) (given & marker_link_i) != '0);
+  // and a copy arrives two cycles after its routing, so a copy never meets its port's marker
+  // link. The stale marking below is the nearest point.
+  a_no_copy_at_marker_link :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (given & marker_link_i) == '0);
 
   c_copy_marks_marker_stale :
   cover property (@(posedge clk_i) disable iff (!rst_ni) (given & held_q & ~marker_in) != '0);
