@@ -427,7 +427,10 @@ design, which the ports cannot show: a reset condition between the take of a
 PME_Turn_Off and the link of its copies, a link in the cycle a PME_TO_Ack is
 requested, and a copy in the cycle a reset marker is linked. ``pme_take_reset``,
 ``pme_ack_link`` and ``pme_marker_copy`` sweep the two events one cycle at a
-time across each point, and each fails if the sweep never crossed it. The
+time across each point, and each fails if the sweep never crossed it. Cover
+properties in the RTL count the first two points and the stale marking next
+to the third (Coverage, Cover windows). The third cannot occur in this design
+and is asserted instead. The
 reference model cannot see those cycles either, so it accepts both outcomes
 near them:
 
@@ -577,8 +580,9 @@ Model section).
 * ``pme_ack`` checks the PME_TO_Ack collection with two downstream ports,
   two PME_Turn_Off rounds and two resets per port, with reset markers, stale
   marking and the pending flag. Six fault runs restore earlier parts of the
-  mechanism and must fail (the design review's last table). The three
-  same-cycle points it relies on have no directed test.
+  mechanism and must fail (the design review's last table). The same-cycle
+  points it relies on are swept by top-level tests and counted by cover
+  properties (Coverage, Cover windows).
 
 Proofs
 ------
