@@ -430,9 +430,8 @@ requested, and a copy in the cycle a reset marker is linked. ``pme_take_reset``,
 time across each point, and each fails if the sweep never crossed it. Cover
 properties in the RTL count the first two points and the stale marking next
 to the third (Coverage, Cover windows). The third cannot occur in this design
-and is asserted instead. The
-reference model cannot see those cycles either, so it accepts both outcomes
-near them:
+and is asserted instead. The reference model cannot see those cycles either,
+so it accepts both outcomes near them:
 
 * a PME_Turn_Off routed within 16 cycles after a collection completed, or an
   answer that completes the ports owing before a joining PME_Turn_Off within
