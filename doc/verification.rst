@@ -322,15 +322,20 @@ reset_posted_log      posted writes from the root and from a peer dropped from
                       link down, leave the error status of the source and
                       egress bridges unchanged
 reset_held_route      port 1 gives one credit of each type and returns none,
-                      port 0's partner spends all but one header credit on
-                      TLPs for port 1 with five MWrs discarded by ``rx_err``
-                      among them, and a CplD, MWr or MRd of one beat for
-                      port 2 arrives. The test fails unless its last beat is
-                      taken and it is still not sent when port 2's link
-                      drops, and it prints the cycles between the two. Port
-                      1 is released after the reset. The TLP never reaches
-                      port 2, the MRd gets one UR, and port 2 comes back
-                      with traffic both ways
+                      five other downstream ports hold ``tx_ready`` low, each
+                      offering the first beat of an AtomicOp from port 0
+                      that then ends with ``rx_err``, port 0's partner spends
+                      all but one header credit on TLPs for port 1, and a
+                      CplD, MWr or MRd of one beat for port 2 arrives. The
+                      test fails unless its last beat is taken and it is
+                      still not sent when port 2's link drops, and it prints
+                      the cycles between the two. Port 1 and the stalled
+                      ports are released after the reset. The TLP never
+                      reaches port 2, the MRd gets one UR, each replay
+                      completes once, and port 2 comes back with traffic
+                      both ways. At most one failed request waits at each
+                      egress, so only the eight-port build has the five
+                      egresses the four spare entries need
 reset_held_peer       the same from port 3 with TLPs of two beats, where
                       port 2 resets by Secondary Bus Reset for two of the
                       kinds and by link down for one
@@ -417,7 +422,8 @@ The main tests run in the default build and with two downstream ports.
 Smoke, enumeration and random traffic also run with eight downstream ports
 and with 128-byte and 512-byte payloads. The wake tests other than
 ``wake_credit``, ``pme_ack_link`` and ``pme_join_answer`` also run with eight
-downstream ports.
+downstream ports. ``reset_held_route`` and ``reset_held_peer`` run only with eight
+downstream ports, where their case exists.
 
 Power figures
 -------------

@@ -487,12 +487,16 @@
 
     // TLP HELD AT A FULL SOURCE BUFFER ACROSS THE EGRESS RESET
     // Port b gives one credit of each type and holds its returns, so everything source port s
-    // sends it stays buffered. The partner of s spends all but one header credit on such TLPs,
-    // and five MWrs discarded with rx_err sit behind them, so every entry of s is held. A TLP
-    // of at most 256 bits for port e then arrives. It is routed while e is live but may not
-    // find an entry. Port e resets and only then is port b released, so the TLP must never
-    // reach the new link, and a read among them gets exactly one UR at s.
-    localparam int unsigned HELD_DISCARDS = 5;
+    // sends it stays buffered. Five other ports hold tx_ready low, and each has offered the
+    // first beat of an AtomicOp from s that then ended with rx_err, so the failed requests stay
+    // until those beats leave. The partner of s spends all but one header credit on TLPs for
+    // b, so every entry of s is held. A TLP of at most 256 bits for port e then arrives. It is
+    // routed while e is live but may not find an entry. Port e resets and only then are port b
+    // and the stalled ports released, so the TLP must never reach the new link, and a read
+    // among them gets exactly one UR at s. At most one failed request can wait at each stalled
+    // egress, so the four spare entries run out only where five ports other than s, b and e
+    // exist, which is the eight-port build.
+    localparam int unsigned HELD_FAILED = 5;
 
     function void held_route_pre_reset();
       model.port[1].set_partner_credits(1, 64, 1, 8, 1, 64);
@@ -505,6 +509,11 @@
 
     function tb_requester requester_at(int unsigned s);
       return (s == 0) ? root.req : env.ep[s].req;
+    endfunction
+
+    // Beats that carry the first 256 bits of a TLP at port s
+    function int unsigned head_beats(int unsigned s);
+      return (s == 0) ? 1 : 2;
     endfunction
 
     // Take the partner's only credit of each type at port b
@@ -522,27 +531,46 @@
         $fatal(1, "%s: the plugs never reached port %0d", test_name, b);
     endtask
 
+    // An AtomicOp from s whose first beat port x offers with tx_ready low, then rx_err at its end
+    task hold_failed(int unsigned s, int unsigned x, output int unsigned tag);
+      tb_requester r = requester_at(s);
+      longint unsigned taken = model.port[s].rx_taken;
+      longint unsigned failures = model.port[s].errs_injected;
+      int unsigned waited = 0;
+      tb_tlp t;
+      get_tag(r, tag);
+      t = make_cas(bar2[x] + 64'h1_0000 * s + 64'h3000, r.id, 10'(tag));
+      t.inject_err = 1;
+      model.port[x].ready_pct = 0;
+      model.port[s].replay_hold = 1;
+      model.port[s].hold_beat = head_beats(s);
+      model.port[s].send(t);
+      while (!model.port[x].tx_busy) begin
+        if (waited++ > 4000)
+          $fatal(1, "%s: case not reached, port %0d never offered %s", test_name, x,
+                 t.describe());
+        @(tick);
+      end
+      model.port[s].hold_beat = 0;
+      waited = 0;
+      while (model.port[s].errs_injected == failures) begin
+        if (waited++ > 4000)
+          $fatal(1, "%s: %s never ended at port %0d", test_name, t.describe(), s);
+        @(tick);
+      end
+      if (model.port[s].rx_taken < taken + 2)
+        $fatal(1, "%s: %s was not taken whole", test_name, t.describe());
+    endtask
+
     // Every entry of port s held by TLPs for port b, one header credit of the kind left
     task fill_source(int unsigned s, int unsigned b, tb_kind_e kind);
       tb_requester r = requester_at(s);
-      int unsigned posted = spec_credit(s, 0, 0) - HELD_DISCARDS - ((kind == K_MWR) ? 1 : 0);
+      int unsigned posted = spec_credit(s, 0, 0) - ((kind == K_MWR) ? 1 : 0);
       int unsigned nonposted = spec_credit(s, 1, 0) - ((kind == K_MRD) ? 1 : 0);
       int unsigned completions = spec_credit(s, 2, 0) - ((kind == K_CPLD) ? 1 : 0);
       bit [63:0] base = bar0[b] + 64'h8_0000 + 64'h1_0000 * s;
-      for (int k = 0; k < posted; k++) begin
-        model.port[s].send(make_mem(1, base + 64'h10 * k, 1, 4'hf, 4'h0, r.id, 0,
-                                    '{random_dw()}));
-        if (k == 1) begin
-          for (int d = 0; d < HELD_DISCARDS; d++) begin
-            bit [31:0] payload[$];
-            tb_tlp t;
-            for (int i = 0; i < 8; i++) payload.push_back(random_dw());
-            t = make_mem(1, base + 64'h4000 + 64'h40 * d, 8, 4'hf, 4'hf, r.id, 0, payload);
-            t.inject_err = 1;
-            model.port[s].send(t);
-          end
-        end
-      end
+      for (int k = 0; k < posted; k++)
+      model.port[s].send(make_mem(1, base + 64'h10 * k, 1, 4'hf, 4'h0, r.id, 0, '{random_dw()}));
       for (int k = 0; k < nonposted; k++) mem_read(s, r, base + 64'h2000 + 64'h40 * k, 16, 0, 0);
       for (int k = 0; k < completions; k++)
       model.port[s].send(make_cpl(STATUS_SC, r.id, env.ep[b].req.id, 10'(k), 4, 0,
@@ -567,6 +595,15 @@
       return t;
     endfunction
 
+    // Ports other than s, b and e that hold the failed requests. Port 0 is left out, because
+    // a stalled port 0 would hold the completions of the root's configuration writes.
+    function void stall_ports(int unsigned s, int unsigned b, int unsigned e,
+                              output int unsigned ports[$]);
+      ports.delete();
+      for (int p = 1; p < NUM_PORTS && ports.size() < HELD_FAILED; p++)
+      if (p != s && p != b && p != e) ports.push_back(p);
+    endfunction
+
     task held_route_round(int unsigned s, int unsigned b, int unsigned e, tb_kind_e kind,
                           bit by_sbr);
       tb_requester r = requester_at(s);
@@ -574,15 +611,26 @@
       tb_expect routed;
       int tag;
       int unsigned waited = 0;
+      int unsigned stalled[$];
+      int unsigned failed_tags[$];
       longint unsigned last_beat;
       longint unsigned reset_at;
       longint unsigned failed = r.reads_failed;
       bit [31:0] control;
-      string how = by_sbr ? "Secondary Bus Reset" : "link down";
+      string how = "link down";
 
+      if (by_sbr) how = "Secondary Bus Reset";
       if (by_sbr) bridge_rd(e, 15, control);
       env.ep[b].req.foreign_ok = 1;
       plug_all_credits(s, b);
+
+      // failed requests held at stalled egresses, then the credit fill
+      stall_ports(s, b, e, stalled);
+      foreach (stalled[i]) begin
+        int unsigned tag_now;
+        hold_failed(s, stalled[i], tag_now);
+        failed_tags.push_back(tag_now);
+      end
       fill_source(s, b, kind);
       target = held_target(s, e, kind, tag);
       model.port[s].send(target);
@@ -630,8 +678,9 @@
       else model.port[e].link_enable = 1;
       wait_cycles(rand_range(40, 80));
 
-      // release port b, then every outcome
+      // release port b and the stalled ports, then every outcome
       hold_credit_returns(b, 0);
+      foreach (stalled[i]) model.port[stalled[i]].ready_pct = 100;
       wait_ports_ready(1 << e, test_name, 40000);
       wait_outcomes(60000);
       wait_reads(r);
@@ -640,6 +689,19 @@
                r.reads_failed - failed);
       $display("%s: %s", test_name, (kind == K_MRD) ? "the held read got one UR" :
                "the held TLP was dropped");
+
+      // each failed request's replay completes once
+      model.port[s].release_replays();
+      foreach (failed_tags[i]) begin
+        int unsigned n;
+        wait_tag(r, failed_tags[i]);
+        wait_cycles(50);
+        n = r.cpls[failed_tags[i]].size();
+        if (n != 1 || r.cpls[failed_tags[i]][0].status() != STATUS_SC)
+          $fatal(1, "%s: the replay of the AtomicOp held at port %0d got %0d completions",
+                 test_name, stalled[i], n);
+        r.free_tag(failed_tags[i]);
+      end
       drain();
       env.ep[b].req.foreign_ok = 0;
       enumerate();
@@ -656,8 +718,16 @@
       return kinds[(seed + k) % 3];
     endfunction
 
+    function void held_needs_ports(int unsigned s);
+      int unsigned others = NUM_DSP - 2 - ((s == 0) ? 0 : 1);
+      if (others < HELD_FAILED)
+        $fatal(1, "%s: needs %0d downstream ports besides the source, b and e, the build has %0d",
+               test_name, HELD_FAILED, others);
+    endfunction
+
     // From port 0, whose full buffer takes no configuration write, so the reset is link down
     task test_reset_held_route();
+      held_needs_ports(0);
       enumerate();
       settle();
       for (int k = 0; k < 3; k++) held_route_round(0, 1, 2, held_kind(k), 0);
@@ -665,12 +735,11 @@
 
     // From port 3, by Secondary Bus Reset for two of the kinds and link down for one
     task test_reset_held_peer();
-      if (NUM_DSP < 3) $fatal(1, "reset_held_peer: needs three downstream ports");
+      held_needs_ports(3);
       enumerate();
       settle();
       for (int k = 0; k < 3; k++) held_route_round(3, 1, 2, held_kind(k), k != 1);
     endtask
-
     // POISONED END BEFORE A PORT RESET
     // An AtomicOp that ends with the RX error flag after its first beat was offered at port 1,
     // with a read held behind it. Port 1's DLL stops taking beats at the poisoned end and the
