@@ -363,6 +363,31 @@ order_ido             posted writes from one port held at each egress by the
                       partner's credits, then a read and a completion with
                       IDO from a second ID of that port and a completion
                       with RO, which may pass them
+reset_drain_fail      an AtomicOp for port 1, held there by its partner's only
+                      NP credit, whose source holds back its last beat while
+                      port 1 resets and drains. It then ends with ``rx_err``
+                      or two dwords short and must get no completion, with
+                      the credits of its port back and each replay or
+                      corrected copy completed once. Port 0 as source with
+                      link down, port 2 with Secondary Bus Reset and link
+                      down, and one control round each that ends cleanly
+                      and gets one UR. At the end every port must reach L1,
+                      which it can only with an empty buffer
+reset_core_phase      ``rst_ni`` while a downstream port receives a
+                      max-payload write, while one transmits one to a slow
+                      DLL, with a root read held at a port whose DLL takes
+                      nothing, and with a PME_TO_Ack collection open. The
+                      reset falls on a rising edge so the coverage monitor
+                      sees the TLP it cuts
+reset_hot_phase       the same phases with upstream hot reset
+reset_up_phase        the upstream link going down when idle and in the same
+                      phases, then with port 0 in L1 (every port asleep), in
+                      L0s and with an L0s request its partner has not yet
+                      answered
+power_link_down       each downstream link going down in L0s, in L1, and with
+                      an L0s or an L1 request that its partner answers only
+                      after 200 cycles, then back with a write from the
+                      device in its first cycle and traffic both ways
 ====================  ==========================================================
 
 Each reset test sends a request in the first cycle the port accepts after

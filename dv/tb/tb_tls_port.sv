@@ -317,8 +317,8 @@ module tb_tls_port
             tx_data[31:0]
         );
 
-      // handshake rules
-      if (tx_hold && !port_in_reset()) begin
+      // handshake rules, which a reset of the port or of the whole switch ends
+      if (tx_hold && !port_in_reset() && fc_init_ready) begin
         if (!tx_valid)
           $fatal(1, "[%0d] port %0d: tx_valid dropped before the beat moved", cycle, PORT);
         if (tx_sop !== tx_hold_sop || tx_eop !== tx_hold_eop || tx_dw_count !== tx_hold_count)

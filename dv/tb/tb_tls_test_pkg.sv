@@ -1311,6 +1311,7 @@ package tb_tls_test_pkg;
     `include "tb_tls_tests_core.svh"
     `include "tb_tls_tests_pme.svh"
     `include "tb_tls_tests_reset.svh"
+    `include "tb_tls_tests_phase.svh"
     `include "tb_tls_tests_kinds.svh"
     `include "tb_tls_tests_extra.svh"
 
@@ -1329,6 +1330,7 @@ package tb_tls_test_pkg;
             "reset_posted_log":
         reset_outcome_pre_reset();
         "reset_held_route", "reset_held_peer": held_route_pre_reset();
+        "reset_drain_fail": phase_pre_reset();
         "fail_np_head", "fail_len_early", "fail_bcast_early", "msi_staged", "overflow_p",
             "overflow_np", "overflow_pme", "reset_poison_np":
         errors_pre_reset();
@@ -1421,6 +1423,11 @@ package tb_tls_test_pkg;
         "reset_posted_log": test_reset_posted_log();
         "reset_held_route": test_reset_held_route();
         "reset_held_peer": test_reset_held_peer();
+        "reset_drain_fail": test_reset_drain_fail();
+        "reset_core_phase": test_reset_core_phase();
+        "reset_hot_phase": test_reset_hot_phase();
+        "reset_up_phase": test_reset_up_phase();
+        "power_link_down": test_power_link_down();
         "fail_np_head": test_fail_np_head();
         "fail_len_early": test_fail_len_early();
         "fail_bcast_early": test_fail_bcast_early();
