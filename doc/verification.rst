@@ -334,8 +334,8 @@ reset_held_route      port 1 gives one credit of each type and returns none,
                       reaches port 2, the MRd gets one UR, each replay
                       completes once, and port 2 comes back with traffic
                       both ways. At most one failed request waits at each
-                      egress, so only the eight-port build has the five
-                      egresses the four spare entries need
+                      egress, so only the eight-port build has enough
+                      egresses to use up the four spare entries
 reset_held_peer       the same from port 3 with TLPs of two beats, where
                       port 2 resets by Secondary Bus Reset for two of the
                       kinds and by link down for one
