@@ -339,6 +339,9 @@ reset_held_route      port 1 gives one credit of each type and returns none,
 reset_held_peer       the same from port 3 with TLPs of two beats, where
                       port 2 resets by Secondary Bus Reset for two of the
                       kinds and by link down for one
+reset_held_more       ``reset_held_route`` with six failed requests held, at
+                      ports 3 to 8, so the TLP for port 2 waits longer for its
+                      entry
 reset_poison_np       an AtomicOp that ends with the RX error flag after its
                       first beat went out at port 1, a read from the other
                       source held behind it, the DLL stopping at the poisoned
@@ -447,8 +450,8 @@ The main tests run in the default build and with two downstream ports.
 Smoke, enumeration and random traffic also run with eight downstream ports
 and with 128-byte and 512-byte payloads. The wake tests other than
 ``wake_credit``, ``pme_ack_link`` and ``pme_join_answer`` also run with eight
-downstream ports. ``reset_held_route`` and ``reset_held_peer`` run only with eight
-downstream ports, where their case exists.
+downstream ports. ``reset_held_route``, ``reset_held_peer`` and ``reset_held_more`` run only
+with eight downstream ports, where their case exists.
 
 Power figures
 -------------

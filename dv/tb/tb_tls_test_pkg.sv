@@ -1329,7 +1329,7 @@ package tb_tls_test_pkg;
         "reset_peer_sbr", "reset_source_down", "reset_sbr_pulse", "reset_port_pulse",
             "reset_posted_log":
         reset_outcome_pre_reset();
-        "reset_held_route", "reset_held_peer": held_route_pre_reset();
+        "reset_held_route", "reset_held_peer", "reset_held_more": held_route_pre_reset();
         "reset_drain_fail": phase_pre_reset();
         "fail_np_head", "fail_len_early", "fail_bcast_early", "msi_staged", "overflow_p",
             "overflow_np", "overflow_pme", "reset_poison_np":
@@ -1423,6 +1423,7 @@ package tb_tls_test_pkg;
         "reset_posted_log": test_reset_posted_log();
         "reset_held_route": test_reset_held_route();
         "reset_held_peer": test_reset_held_peer();
+        "reset_held_more": test_reset_held_more();
         "reset_drain_fail": test_reset_drain_fail();
         "reset_core_phase": test_reset_core_phase();
         "reset_hot_phase": test_reset_hot_phase();

@@ -497,6 +497,7 @@
     // egress, so the four spare entries run out only where five ports other than s, b and e
     // exist, which is the eight-port build.
     localparam int unsigned HELD_FAILED = 5;
+    int unsigned held_failed = HELD_FAILED;  // failed requests held at stalled egresses
 
     function void held_route_pre_reset();
       model.port[1].set_partner_credits(1, 64, 1, 8, 1, 64);
@@ -600,7 +601,7 @@
     function void stall_ports(int unsigned s, int unsigned b, int unsigned e,
                               output int unsigned ports[$]);
       ports.delete();
-      for (int p = 1; p < NUM_PORTS && ports.size() < HELD_FAILED; p++)
+      for (int p = 1; p < NUM_PORTS && ports.size() < held_failed; p++)
       if (p != s && p != b && p != e) ports.push_back(p);
     endfunction
 
@@ -720,9 +721,9 @@
 
     function void held_needs_ports(int unsigned s);
       int unsigned others = NUM_DSP - 2 - ((s == 0) ? 0 : 1);
-      if (others < HELD_FAILED)
+      if (others < held_failed)
         $fatal(1, "%s: needs %0d downstream ports besides the source, b and e, the build has %0d",
-               test_name, HELD_FAILED, others);
+               test_name, held_failed, others);
     endfunction
 
     // From port 0, whose full buffer takes no configuration write, so the reset is link down
@@ -731,6 +732,13 @@
       enumerate();
       settle();
       for (int k = 0; k < 3; k++) held_route_round(0, 1, 2, held_kind(k), 0);
+    endtask
+
+    // From port 0 with six failed requests held, one more than the spare entries need, so the
+    // target waits longer for its entry
+    task test_reset_held_more();
+      held_failed = HELD_FAILED + 1;
+      test_reset_held_route();
     endtask
 
     // From port 3, by Secondary Bus Reset for two of the kinds and link down for one
