@@ -323,18 +323,26 @@ reset_posted_log      posted writes from the root and from a peer dropped from
                       link down, leave the error status of the source and
                       egress bridges unchanged
 reset_held_route      port 1 gives one credit of each type and returns none,
-                      port 0's partner spends all but one header credit on
-                      TLPs for port 1 with five MWrs discarded by ``rx_err``
-                      among them, and a CplD, MWr or MRd of one beat for
-                      port 2 arrives. The test fails unless its last beat is
-                      taken and it is still not sent when port 2's link
-                      drops, and it prints the cycles between the two. Port
-                      1 is released after the reset. The TLP never reaches
-                      port 2, the MRd gets one UR, and port 2 comes back
-                      with traffic both ways
+                      five other downstream ports hold ``tx_ready`` low, each
+                      offering the first beat of an AtomicOp from port 0
+                      that then ends with ``rx_err``, port 0's partner spends
+                      all but one header credit on TLPs for port 1, and a
+                      CplD, MWr or MRd of one beat for port 2 arrives. The
+                      test fails unless its last beat is taken and it is
+                      still not sent when port 2's link drops, and it prints
+                      the cycles between the two. Port 1 and the stalled
+                      ports are released after the reset. The TLP never
+                      reaches port 2, the MRd gets one UR, each replay
+                      completes once, and port 2 comes back with traffic
+                      both ways. At most one failed request waits at each
+                      egress, so only the eight-port build has enough
+                      egresses to use up the four spare entries
 reset_held_peer       the same from port 3 with TLPs of two beats, where
                       port 2 resets by Secondary Bus Reset for two of the
                       kinds and by link down for one
+reset_held_more       ``reset_held_route`` with six failed requests held, at
+                      ports 3 to 8, so the TLP for port 2 waits longer for its
+                      entry
 reset_poison_np       an AtomicOp that ends with the RX error flag after its
                       first beat went out at port 1, a read from the other
                       source held behind it, the DLL stopping at the poisoned
@@ -389,6 +397,31 @@ overflow_down         posted credits of each downstream port used up by
                       writes held at a peer, then one more max-payload
                       write: dropped, logged as Receiver Overflow at that
                       bridge with ERR_FATAL, and no credit returned
+reset_drain_fail      an AtomicOp for port 1, held there by its partner's only
+                      NP credit, whose source holds back its last beat while
+                      port 1 resets and drains. It then ends with ``rx_err``
+                      or two dwords short and must get no completion, with
+                      the credits of its port back and each replay or
+                      corrected copy completed once. Port 0 as source with
+                      link down, port 2 with Secondary Bus Reset and link
+                      down, and one control round each that ends cleanly
+                      and gets one UR. At the end every port must reach L1,
+                      which it can only with an empty buffer
+reset_core_phase      ``rst_ni`` while a downstream port receives a
+                      max-payload write, while one transmits one to a slow
+                      DLL, with a root read held at a port whose DLL takes
+                      nothing, and with a PME_TO_Ack collection open. The
+                      reset falls on a rising edge so the coverage monitor
+                      sees the TLP it cuts
+reset_hot_phase       the same phases with upstream hot reset
+reset_up_phase        the upstream link going down when idle and in the same
+                      phases, then with port 0 in L1 (every port asleep), in
+                      L0s and with an L0s request its partner has not yet
+                      answered
+power_link_down       each downstream link going down in L0s, in L1, and with
+                      an L0s or an L1 request that its partner answers only
+                      after 200 cycles, then back with a write from the
+                      device in its first cycle and traffic both ways
 ====================  ==========================================================
 
 Each reset test sends a request in the first cycle the port accepts after
@@ -450,7 +483,8 @@ The main tests run in the default build and with two downstream ports.
 Smoke, enumeration and random traffic also run with eight downstream ports
 and with 128-byte and 512-byte payloads. The wake tests other than
 ``wake_credit``, ``pme_ack_link`` and ``pme_join_answer`` also run with eight
-downstream ports.
+downstream ports. ``reset_held_route``, ``reset_held_peer`` and ``reset_held_more`` run only
+with eight downstream ports, where their case exists.
 
 Power figures
 -------------
