@@ -64,8 +64,9 @@ Second reading
                                                                           RX error flag is discarded silently
 4   Loans stay with an idle type and starve the active one,     serious   loans removed, fixed credits per type             tb_tls_credit (credits
     and credits never return to their advertised values                                                                     back at idle)
-5   Slots of Max_Payload_Size leave half the buffer unused for  serious   not built: payload is still one slot per TLP      none yet (known issue)
-    128-byte TLPs
+5   Slots of Max_Payload_Size leave half the buffer unused for  serious   built later: payload in 64-byte chunks from one   credit_rtt, tb_tls_credit
+    128-byte TLPs                                                         free list, sized for the worst mix the credits
+                                                                          allow
 6   PME_Turn_Off with no live downstream port is never          serious   built later: the switch answers at once when no   pme_none
     acknowledged                                                          port owes an answer
 ==  ==========================================================  ========  ================================================  =========================
@@ -253,8 +254,8 @@ no RTL. Row 1 was then checked against the RTL, and rows 2 and 3 were fixed.
 6   The priority order of generated messages is fixed one       minor     the specification states that the order is decided    none (the testbench
     cycle before the grant, so a request arriving in that                 when port 0's egress chooses the next message         treats the order as free)
     cycle leaves after the chosen message
-7   During a collection, a port's answer to the first           minor     not fixed: count copies per port, and require an      none yet
-    PME_Turn_Off also counts for a second one whose copy it               answer for each copy
+7   During a collection, a port's answer to the first           minor     not fixed: the specification allows it, so it         pme_join_answer shows
+    PME_Turn_Off also counts for a second one whose copy it               stays as stated                                       the outcome
     has not seen yet, as the specification's rule for a
     joined collection allows
 ==  ==========================================================  ========  ====================================================  ==========================
@@ -281,8 +282,8 @@ Rows 1 to 7 were then fixed in the notes and the RTL.
     length is still linked at its last word, where it waits                free a failed one at once
     in a queue or is consumed (an INTx change from a
     malformed message)
-3   A request popped by a drain while it still arrives is       serious   the relink register waits until the entry ends, and   none yet (top-level
-    relinked for its UR, then fails, so an aborted UR waits at            releases a failed request with no UR, as for a        test asked for)
+3   A request popped by a drain while it still arrives is       serious   the relink register waits until the entry ends, and   reset_drain_fail
+    relinked for its UR, then fails, so an aborted UR waits at            releases a failed request with no UR, as for a
     a queue head for Cpl credits and holds a spare                        request of a reset source
 4   A TLP of the wrong length returns its credits only at its   serious   the specification now returns them at the free,       tls_credit unit
     free, so they wait for an egress that chose it and whose              which follows the unlink within a few cycles when     (unlink run)
@@ -300,10 +301,10 @@ Rows 1 to 7 were then fixed in the notes and the RTL.
                                                                           non-posted request whose first beat was offered
                                                                           waits for that beat, and the specification now
                                                                           says that several of those can exceed the spares
-8   ``reset_held_route`` and ``reset_held_peer`` filled the     minor     not fixed: their runs are listed as known failures.   the listed runs
-    spares with five ``rx_err`` writes behind a head with no              The stimulus must hold the spares with failed
-    credits, which are now unlinked and freed, so the word 0              requests held at stalled links instead
-    they wait for is taken at once and the case is not reached
+8   ``reset_held_route`` and ``reset_held_peer`` filled the     minor     the stimulus now holds five failed requests, each     reset_held_route,
+    spares with five ``rx_err`` writes behind a head with no              offered at a stalled downstream egress, which         reset_held_peer (eight
+    credits, which are now unlinked and freed, so the word 0              needs eight downstream ports, so both tests run in    downstream ports)
+    they wait for is taken at once and the case is not reached            that build
 ==  ==========================================================  ========  ====================================================  ==========================
 
 The review also found the notes silent on a head loaded after a pop and an
