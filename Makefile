@@ -88,7 +88,7 @@ mutants:
 # Each proof must pass, the harnesses' SVA must hold in a random Verilator run, and each
 # deliberate test bug of dv/formal/test_bugs.tsv, applied to a copy, must make its proof fail.
 FORMAL_DIR     = $(abspath $(BUILD))/formal
-FORMAL_PROOFS := order-fifo order-hold order-pass credit-rx credit-partner pm
+FORMAL_PROOFS := order-fifo order-hold order-pass credit-rx credit-rxbound credit-partner pm
 FORMAL_BUGS   := $(shell cut -f1 dv/formal/test_bugs.tsv | tail -n +2)
 FORMAL_SIM_RTL = rtl/tls_pkg.sv rtl/lib/tls_tile_pkg.sv rtl/lib/tls_tile_read.sv \
   rtl/lib/tls_regfile_1r1w.sv rtl/lib/tls_regfile_1r1w_asap7.sv rtl/tls_order_ido.sv \

@@ -561,8 +561,9 @@ SVA in implication form under ``ifndef FORMAL``, and ``tls_fv_random`` runs
 the three harnesses in Verilator with random inputs and assertions on for
 20,000 cycles, with a reset every 5,000. The run fails if a property's
 condition never comes up: the tracked entry popped and waiting at its head
-behind a posted request, both credit sides idle, an upstream L1 request and
-a sleeping port that holds work. The RTL is read with ``read_slang``
+behind a posted request, both credit sides idle, the ten credit cases listed
+under the credit counters below, an upstream L1 request and a sleeping port
+that holds work. The RTL is read with ``read_slang``
 and ``-D SYNTHESIS -D FORMAL``, so its own concurrent assertions take part in
 the simulation only.
 
@@ -577,8 +578,10 @@ order-fifo      ``tls_order``, egress 1, sources 0 and 1,     abc bmc3    bounde
                 4 header entries each, one IDO table row
 order-hold      as above                                      abc bmc3    bounded, 6 steps
 order-pass      as above                                      abc bmc3    bounded, 6 steps
-credit-rx       ``tls_credit_rx`` of a downstream port,       abc bmc3    bounded, 6 steps
-                credits of the default build
+credit-rx       ``tls_credit_rx`` of a downstream port,       smtbmc      unbounded (k-induction)
+                credits of the default build                  bitwuzla
+credit-rxbound  as above                                      smtbmc      unbounded (k-induction)
+                                                              bitwuzla
 credit-partner  ``tls_credit_partner``                        abc bmc3    bounded, 6 steps
 pm              ``tls_pm`` with two downstream ports          abc pdr     unbounded
 ==============  ============================================  ==========  ==========================
@@ -606,17 +609,38 @@ What the proofs show
 * Credit counters. The harness stands in for the rest of ``tls_credit``: a
   TLP is counted only when ``chk_ok_o`` covers it, and then ends with the RX
   error flag, is dropped or is stored until its credits return. One class,
-  chosen freely, carries every event. ``credit-rx``: credits allocated less
-  credits received never go below zero or past the advertised value (the
-  fields count modulo their width, so either shows as a value above the
-  advertised one). With nothing received that has not come back, the room
-  equals the advertised value, and once no update is owed the last value of
-  each class that the partner took, less the credits it sent, equals it too.
-  ``credit-partner``: the credits shown to the egress never exceed the
-  partner's InitFC value, and with nothing consumed in flight, everything
-  freed by the partner and its last UpdateFC delivered, they equal it. A zero
-  InitFC value shows as infinite. Both proofs also assert exact invariants
-  that tie the counters to the shadow counts.
+  chosen freely, carries every event. The harness counts each event that
+  moves a counter in shadow counters of the field width: at the receiver the
+  credits consumed (counted less taken back) and returned (returns and drops,
+  in the cycle the counters see them), and at the partner side the credits
+  consumed and refunded by the egress since the InitFC.
+* ``credit-rx`` and ``credit-rxbound``. For each class, the header and data
+  room equal their conservation sum, the advertised value less the credits
+  consumed plus those returned (``a_rx_hdr_sum``, ``a_rx_data_sum``), and
+  never go below zero or past the advertised value (``a_rx_hdr_field``,
+  ``a_rx_data_field``). The fields count modulo their width, so either shows
+  as a value above the advertised one. With nothing received that has not
+  come back, the room equals the advertised value, and once no update is
+  owed the last value of each class that the partner took, less the credits
+  consumed, equals it too (``a_rx_idle``).
+* ``credit-partner``. For each class, the header and data credits shown to
+  the egress equal their conservation sum, the partner's last value (its
+  InitFC value plus the freed credits it carried) less the credits consumed
+  plus those refunded, and a class with no InitFC shows nothing
+  (``a_partner_hdr_sum``, ``a_partner_data_sum``). With finite credits they
+  never exceed the InitFC value (``a_partner_hdr_field``,
+  ``a_partner_data_field``), and with nothing consumed in flight, everything
+  freed by the partner and its last UpdateFC delivered, they equal it
+  (``a_partner_idle``). A zero InitFC value shows as infinite.
+* Both credit proofs also assert invariants that tie the counters to the
+  shadow counts and bound the credits outstanding (``a_rx_invariant``,
+  ``a_rx_data_bound``, ``a_partner_invariant``).
+  The random run must reach, in the active class, a count and a return in
+  one cycle, a takeback with data, the header room used up, a TLP refused
+  for data credits, a count while a drop and stored data are outstanding, a
+  consume and a refund in one cycle, an UpdateFC in the cycle of a consume,
+  the partner's header credits used up, its data credits short of a TLP,
+  and an owed update while TLPs are both pending and held.
 * L1 coordination. Port 0 raises its L1 request only in the cycle after one
   in which both downstream links showed L1 or were down, no port had work or
   traffic at any of the unit's busy inputs, and no downstream port was
@@ -628,6 +652,19 @@ What the proofs show
   outside ``tls_pm``, and 2 cycles is the unit's share, as in the L1
   coordination model.
 
+The receive proof runs as two tasks, because none of yices, bitwuzla and
+boolector returned within 4 minutes on the induction step of all receive
+assertions together, while each half returns within about 3 minutes. ``credit-rxbound`` asserts
+``a_rx_data_bound`` and assumes that every other receive assertion held in
+the cycle before, and ``credit-rx`` asserts the others and assumes that the
+bound held in the cycle before. The first cycle in which any of them fails
+would be a counterexample to one of the two tasks with all its assumptions
+met, so together they prove every receive assertion at every depth. The
+stored TLPs at the receiver, and the TLPs in flight and held at the partner,
+are derived from the shadow counters instead of being counted a second time,
+because the induction step did not return while it had to show that two
+separately kept sums of the same credits stay equal.
+
 The stimulus rules of the harnesses are:
 
 * ordering: an entry is linked to the egress at most once until it is
@@ -637,8 +674,8 @@ The stimulus rules of the harnesses are:
   was in flight, returns free only stored TLPs, the partner sends one InitFC
   below half of each field after each reset and then its credits allocated,
   the egress consumes only what is shown and each consumed TLP is sent or
-  refunded, and with infinite credits fewer than half of each field are in
-  flight;
+  refunded, the partner frees only TLPs it has received, and with infinite
+  credits fewer than half of each field are in flight;
 * power: the link is down exactly while ``link_up`` is low, enters L0s or
   L1 only after an accept of that request that no later request, reset or
   link down has voided, and may leave it at any time; answers come only to
@@ -661,12 +698,28 @@ fb1   order-fifo      a link behind a lone head no longer fills the       ``a_fi
                       successor register
 fb2   order-hold      non-posted links advance the posted stamp           ``a_completion_free``, ``a_progress``
 fb3   order-pass      RO lets any class pass posted requests              ``a_pass_rules``
-fb4   credit-rx       the overflow check accepts header or data room      ``a_rx_room``, ``a_rx_invariant``
-fb5   credit-rx       a dropped TLP returns no data credits               ``a_rx_idle``, ``a_rx_invariant``
-fb6   credit-partner  a refund adds to the consumed header count          ``a_partner_room``, ``a_partner_invariant``
-fb7   credit-partner  the data credits shown are one short                ``a_partner_idle``
+fb4   credit-rx       the overflow check accepts header or data room      ``a_rx_hdr_field``, ``a_rx_data_field``,
+                                                                          ``a_rx_invariant``
+fb5   credit-rx       a dropped TLP returns no data credits               ``a_rx_data_sum``, ``a_rx_idle``,
+                                                                          ``a_rx_invariant``
+fb6   credit-partner  a refund adds to the consumed header count          ``a_partner_hdr_sum``,
+                                                                          ``a_partner_hdr_field``,
+                                                                          ``a_partner_invariant``
+fb7   credit-partner  the data credits shown are one short                ``a_partner_data_sum``, ``a_partner_idle``
 fb8   pm              upstream L1 waits for one downstream port only      ``a_up_l1_coordinated``
 fb9   pm              a queued TLP no longer wakes its port               ``a_exit_bound``
+fb40  credit-rx       a takeback leaves the header count                  ``a_rx_hdr_sum``
+fb41  credit-rx       a takeback subtracts the data of the TLP being      ``a_rx_data_sum``
+                      counted
+fb42  credit-rx       a drop returns its credits to every class           ``a_rx_hdr_field``
+fb43  credit-rx       the data check truncates the TLP's credits to       ``a_rx_data_field``
+                      8 bits
+fb44  credit-rxbound  the data check accepts one credit too many          ``a_rx_data_bound``
+fb45  credit-partner  a refund no longer returns its header credit        ``a_partner_hdr_sum``
+fb46  credit-partner  a refund returns the data of the consume port       ``a_partner_data_sum``
+fb47  credit-partner  the header credits shown are less the data          ``a_partner_hdr_field``
+                      consumed
+fb48  credit-partner  the data credits shown add the data consumed        ``a_partner_data_field``
 ====  ==============  ==================================================  ==========================================
 
 Run time
@@ -675,6 +728,9 @@ Run time
 ``make formal JOBS=2``, pinned to two cores with ``taskset`` on the shared
 8-core machine while other work kept its load average near 20, took 126 s
 from a clean build folder. A run with two jobs and no pinning took 127 s.
+The credit rows were measured again after the credit harness changed, each
+task alone with ``make formal-prove-credit-rx`` and the like at a load
+average near 20, and the whole target was not run again then.
 
 ==============================  ==================================
 Step                            Time (s)
@@ -682,22 +738,24 @@ Step                            Time (s)
 order-fifo                      24
 order-hold                      10
 order-pass                      8
-credit-rx                       10
-credit-partner                  11
+credit-rx                       45, and 182 under a heavier load
+credit-rxbound                  33, and 134 under a heavier load
+credit-partner                  6
 pm                              8
 Verilator build and run         35, measured alone without pinning
 nine deliberate test bugs       4 to 10 each
+13 credit test bugs             3 to 8 each, measured again
 whole ``make formal``           126
 ==============================  ==================================
 
 What the proofs leave out
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The ordering and credit proofs are bounded, which misses the requirement of
-unbounded proofs. Five cycles of traffic link at most five entries per
+The ordering proofs and ``credit-partner`` are bounded, which misses the
+requirement of unbounded proofs. Five cycles of traffic link at most five entries per
 source, so the epochs of the posted stamps (every eight posted pops at four
 entries), their wrap and the aging of waiting entries are never reached,
-and no credit counter comes near the end of its field. None of these runs decided: ``abc pdr`` on the whole ordering
+and no partner credit counter comes near the end of its field. None of these runs decided: ``abc pdr`` on the whole ordering
 harness for 7 minutes at four entries and 14 minutes at three, on the whole
 credit harness for 8 minutes, on its receive task alone for 11 minutes, on
 the ``order-pass`` and ``credit-partner`` tasks alone for 8 minutes each,
@@ -706,6 +764,22 @@ with its invariants, whose induction step had not returned after 5 minutes.
 A seventh step costs over a minute for the ordering and credit tasks alike.
 The unit testbench of the ordering queues and the top-level regression cover
 the deeper cases in simulation.
+
+``credit-partner`` also misses the depth of 12 steps required of a proof
+left bounded. Two further attempts did not decide it. K-induction with
+``smtbmc`` (yices, bitwuzla and boolector) on the conservation sums and the
+invariants together had not returned after 5 minutes, and neither had it
+after the held TLPs were derived from the shadow counters and the data bound
+was split off as on the receive side. ``abc pdr`` on the data bound alone
+stalled in its second frame. Split further, with each group of assertions
+asserted alone and assuming that all the others held in the cycle before,
+the groups of the link to the RTL, the shadow state and the header bound
+proved within 10 s each, and three of the five data terms within 6
+minutes. The bounds on the pending and outstanding data had not returned
+after 5 minutes, nor had the sums, fields and idle property together in two
+runs of 2 minutes, so we left the partner proof bounded rather than add nine
+tasks of unknown run time. A seventh BMC step of the partner task takes about 2 minutes with
+``abc bmc3`` and with bitwuzla.
 
 The proofs also leave out:
 

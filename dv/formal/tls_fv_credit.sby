@@ -1,17 +1,25 @@
 [tasks]
 rx
+rxbound
 partner
 
 [options]
 timeout 300
-mode bmc
-depth 6
+rx: mode prove
+rx: depth 7
+rxbound: mode prove
+rxbound: depth 7
+partner: mode bmc
+partner: depth 6
 
 [engines]
-abc bmc3
+rx: smtbmc bitwuzla
+rxbound: smtbmc bitwuzla
+partner: abc bmc3
 
 [script]
 rx: read_slang -D SYNTHESIS -D FORMAL -D FV_RX tls_pkg.sv tls_credit_rx.sv tls_credit_partner.sv tls_fv_credit.sv --top tls_fv_credit
+rxbound: read_slang -D SYNTHESIS -D FORMAL -D FV_RX_BOUND tls_pkg.sv tls_credit_rx.sv tls_credit_partner.sv tls_fv_credit.sv --top tls_fv_credit
 partner: read_slang -D SYNTHESIS -D FORMAL -D FV_PARTNER tls_pkg.sv tls_credit_rx.sv tls_credit_partner.sv tls_fv_credit.sv --top tls_fv_credit
 prep -top tls_fv_credit
 async2sync

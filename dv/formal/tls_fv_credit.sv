@@ -87,18 +87,26 @@ module tls_fv_credit
   logic takeback_valid;
   logic drop_valid;
   logic [RX_DCRED_W-1:0] drop_dcred;
-  logic store_valid;
-  logic [RX_DCRED_W-1:0] store_dcred;
   logic ret_valid;
-  hcred_t out_hdr_q;  // stored TLPs not yet returned
-  dcred_t out_data_q;
+  hcred_t [NUM_CLASSES-1:0] consumed_hdr_q;  // counted less taken back
+  dcred_t [NUM_CLASSES-1:0] consumed_data_q;
+  hcred_t [NUM_CLASSES-1:0] returned_hdr_q;  // returns and drops as the counters see them
+  dcred_t [NUM_CLASSES-1:0] returned_data_q;
+  hcred_t stored_hdr;  // stored TLPs not yet returned
+  dcred_t stored_data;
   logic drop_seen_q;  // dropped last cycle, its credits arrive in this one
   logic [RX_DCRED_W-1:0] drop_seen_dcred_q;
   logic live;
 
   assign live = rst_ni && started_q && !port_rst_i;
   assign end_kind = end_e'(end_kind_i);
-  assign open_rise = live && !open_q && open_try_i && !cur_valid_q && (out_hdr_q == '0);
+  // What is stored is what was consumed and neither returned nor still on its way. Deriving it
+  // from the shadow keeps the induction free of a second sum of the same credits.
+  assign stored_hdr = consumed_hdr_q[cls] - returned_hdr_q[cls] - hcred_t'(cur_valid_q) -
+      hcred_t'(drop_seen_q);
+  assign stored_data = consumed_data_q[cls] - returned_data_q[cls] -
+      (cur_valid_q ? dcred_t'(cur_dcred_q) : '0) - (drop_seen_q ? dcred_t'(drop_seen_dcred_q) : '0);
+  assign open_rise = live && !open_q && open_try_i && !cur_valid_q && (stored_hdr == '0);
   assign count_valid = live && open_q && sop_try_i && !cur_valid_q && (active_cls_i != 2'd3) &&
       chk_ok && !(single_i && ((end_kind == END_WAIT) || (end_kind == END_TAKEBACK))) &&
       !(single_i && (end_kind == END_STORE) && (32'(sop_dcred_i) >= (1 << TLP_DCRED_W)));
@@ -107,13 +115,11 @@ module tls_fv_credit
   assign takeback_valid = end_valid && (end_kind == END_TAKEBACK);
   assign drop_valid = (end_valid || (count_valid && single_i)) && (end_kind == END_DROP);
   assign drop_dcred = cur_valid_q ? cur_dcred_q : sop_dcred_i;
-  assign store_valid = (end_valid || (count_valid && single_i)) && (end_kind == END_STORE);
-  assign store_dcred = cur_valid_q ? cur_dcred_q : sop_dcred_i;
 
   // A return frees one stored TLP, so the last one returns whatever data is left.
-  assign ret_valid = live && ret_try_i && (out_hdr_q != '0) &&
-      ((out_hdr_q == hcred_t'(1)) ? (dcred_t'(ret_dcred_i) == out_data_q) :
-                                     (dcred_t'(ret_dcred_i) <= out_data_q));
+  assign ret_valid = live && ret_try_i && (stored_hdr != '0) &&
+      ((stored_hdr == hcred_t'(1)) ? (dcred_t'(ret_dcred_i) == stored_data) :
+                                      (dcred_t'(ret_dcred_i) <= stored_data));
 
   logic [NUM_CLASSES-1:0][HCRED_W-1:0] ret_hdr;
   logic [NUM_CLASSES-1:0][DCRED_W-1:0] ret_data;
@@ -132,15 +138,11 @@ module tls_fv_credit
       open_q            <= 1'b0;
       cur_valid_q       <= 1'b0;
       cur_dcred_q       <= '0;
-      out_hdr_q         <= '0;
-      out_data_q        <= '0;
       drop_seen_q       <= 1'b0;
       drop_seen_dcred_q <= '0;
     end else if (port_rst_i) begin
       open_q      <= 1'b0;
       cur_valid_q <= 1'b0;
-      out_hdr_q   <= '0;
-      out_data_q  <= '0;
       drop_seen_q <= 1'b0;
     end else begin
       drop_seen_q <= drop_valid;
@@ -154,9 +156,6 @@ module tls_fv_credit
       end else if (end_valid) begin
         cur_valid_q <= 1'b0;
       end
-      out_hdr_q <= out_hdr_q + hcred_t'(store_valid) - hcred_t'(ret_valid);
-      out_data_q <= out_data_q + (store_valid ? dcred_t'(store_dcred) : '0) -
-          (ret_valid ? dcred_t'(ret_dcred_i) : '0);
     end
   end
 
@@ -200,36 +199,46 @@ module tls_fv_credit
       .busy_o          (rx_busy)
   );
 
-  // LINK PARTNER OF THE RECEIVE SIDE
-  // Credits received are the counted TLPs less those taken back. Credits delivered are the
-  // last value of each class that the partner took.
-  hcred_t [NUM_CLASSES-1:0] received_hdr_q;
-  dcred_t [NUM_CLASSES-1:0] received_data_q;
+  // RECEIVE SHADOW
+  // Credits consumed are the counted TLPs less those taken back, and credits returned are the
+  // returns and drops as the counters see them. Credits delivered are the last value of each
+  // class that the partner took.
   hcred_t [NUM_CLASSES-1:0] delivered_hdr_q;
   dcred_t [NUM_CLASSES-1:0] delivered_data_q;
   logic fc_out_take;
+  hcred_t return_hdr;
+  dcred_t return_data;
 
   assign fc_out_take = rst_ni && !port_rst_i && fc_out_valid && fc_out_ready_i;
+  assign return_hdr = hcred_t'(ret_valid) + hcred_t'(drop_seen_q);
+  assign return_data = (ret_valid ? dcred_t'(ret_dcred_i) : '0) +
+      (drop_seen_q ? dcred_t'(drop_seen_dcred_q) : '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      received_hdr_q   <= '0;
-      received_data_q  <= '0;
+      consumed_hdr_q   <= '0;
+      consumed_data_q  <= '0;
+      returned_hdr_q   <= '0;
+      returned_data_q  <= '0;
       delivered_hdr_q  <= '0;
       delivered_data_q <= '0;
     end else if (port_rst_i) begin
-      received_hdr_q   <= '0;
-      received_data_q  <= '0;
+      consumed_hdr_q   <= '0;
+      consumed_data_q  <= '0;
+      returned_hdr_q   <= '0;
+      returned_data_q  <= '0;
       delivered_hdr_q  <= '0;
       delivered_data_q <= '0;
     end else begin
       if (count_valid) begin
-        received_hdr_q[cls]  <= received_hdr_q[cls] + hcred_t'(1);
-        received_data_q[cls] <= received_data_q[cls] + dcred_t'(sop_dcred_i);
+        consumed_hdr_q[cls]  <= consumed_hdr_q[cls] + hcred_t'(1);
+        consumed_data_q[cls] <= consumed_data_q[cls] + dcred_t'(sop_dcred_i);
       end else if (takeback_valid) begin
-        received_hdr_q[cls]  <= received_hdr_q[cls] - hcred_t'(1);
-        received_data_q[cls] <= received_data_q[cls] - dcred_t'(cur_dcred_q);
+        consumed_hdr_q[cls]  <= consumed_hdr_q[cls] - hcred_t'(1);
+        consumed_data_q[cls] <= consumed_data_q[cls] - dcred_t'(cur_dcred_q);
       end
+      returned_hdr_q[cls]  <= returned_hdr_q[cls] + return_hdr;
+      returned_data_q[cls] <= returned_data_q[cls] + return_data;
       if (fc_out_take) begin
         delivered_hdr_q[fc_out_type]  <= fc_out_hdr;
         delivered_data_q[fc_out_type] <= fc_out_data;
@@ -252,8 +261,14 @@ module tls_fv_credit
   dcred_t sent_freed_data_q;
   hcred_t pend_hdr_q;  // consumed, neither sent nor refunded
   dcred_t pend_data_q;
-  hcred_t held_hdr_q;  // sent, not yet freed by the partner
-  dcred_t held_data_q;
+  hcred_t flight_hdr;  // consumed, neither refunded nor freed
+  dcred_t flight_data;
+  hcred_t held_hdr;  // sent, not yet freed by the partner
+  dcred_t held_data;
+  hcred_t spent_hdr_q;  // consumed by the egress since the InitFC
+  dcred_t spent_data_q;
+  hcred_t refunded_hdr_q;
+  dcred_t refunded_data_q;
 
   tls_credit_avail_t [NUM_CLASSES-1:0] avail;
   tls_credit_avail_t avail_cls;
@@ -269,6 +284,12 @@ module tls_fv_credit
   tls_credit_use_t consume;
   tls_credit_use_t refund;
 
+  // What is held by the partner is what was consumed and neither refunded, still pending nor
+  // freed, derived from the shadow for the same reason as the stored TLPs.
+  assign flight_hdr = spent_hdr_q - refunded_hdr_q - freed_hdr_q;
+  assign flight_data = spent_data_q - refunded_data_q - freed_data_q;
+  assign held_hdr = flight_hdr - pend_hdr_q;
+  assign held_data = flight_data - pend_data_q;
   assign avail_cls = avail[cls];
   assign fc_init = !init_done_q;
   assign fc_valid = live && fc_try_i && (active_cls_i != 2'd3) && (!fc_init ||
@@ -279,8 +300,8 @@ module tls_fv_credit
   // With infinite credits nothing bounds the TLPs in flight, so the shadow keeps them below
   // half of each field to count them exactly.
   assign consume_valid = live && consume_try_i && (active_cls_i != 2'd3) &&
-      ((HCRED_W + 1)'(pend_hdr_q) + (HCRED_W + 1)'(held_hdr_q) < (HCRED_W + 1)'(HALF_HDR - 1)) &&
-      ((DCRED_W + 1)'(pend_data_q) + (DCRED_W + 1)'(held_data_q) + (DCRED_W + 1)'(consume_dcred_i) <
+      ((HCRED_W + 1)'(flight_hdr) < (HCRED_W + 1)'(HALF_HDR - 1)) &&
+      ((DCRED_W + 1)'(flight_data) + (DCRED_W + 1)'(consume_dcred_i) <
        (DCRED_W + 1)'(HALF_DATA)) &&
       (avail_cls.hdr_inf || (avail_cls.hdr != '0)) &&
       (avail_cls.data_inf || (avail_cls.data >= dcred_t'(consume_dcred_i)));
@@ -289,9 +310,9 @@ module tls_fv_credit
                                       (dcred_t'(leave_dcred_i) <= pend_data_q));
   assign refund_valid = leave_valid && leave_refund_i;
   assign send_valid = leave_valid && !leave_refund_i;
-  assign free_valid = live && free_try_i && (held_hdr_q != '0) &&
-      ((held_hdr_q == hcred_t'(1)) ? (dcred_t'(free_dcred_i) == held_data_q) :
-                                      (dcred_t'(free_dcred_i) <= held_data_q));
+  assign free_valid = live && free_try_i && (held_hdr != '0) &&
+      ((held_hdr == hcred_t'(1)) ? (dcred_t'(free_dcred_i) == held_data) :
+                                      (dcred_t'(free_dcred_i) <= held_data));
 
   always_comb begin
     consume.cls   = cls;
@@ -312,8 +333,10 @@ module tls_fv_credit
       sent_freed_data_q <= '0;
       pend_hdr_q    <= '0;
       pend_data_q   <= '0;
-      held_hdr_q    <= '0;
-      held_data_q   <= '0;
+      spent_hdr_q   <= '0;
+      spent_data_q  <= '0;
+      refunded_hdr_q <= '0;
+      refunded_data_q <= '0;
     end else if (port_rst_i) begin
       init_done_q   <= 1'b0;
       freed_hdr_q   <= '0;
@@ -323,8 +346,10 @@ module tls_fv_credit
       sent_freed_data_q <= '0;
       pend_hdr_q    <= '0;
       pend_data_q   <= '0;
-      held_hdr_q    <= '0;
-      held_data_q   <= '0;
+      spent_hdr_q   <= '0;
+      spent_data_q  <= '0;
+      refunded_hdr_q <= '0;
+      refunded_data_q <= '0;
     end else begin
       if (fc_valid && !fc_init) begin
         sent_freed_hdr_q  <= freed_hdr_q;
@@ -347,9 +372,14 @@ module tls_fv_credit
       pend_hdr_q <= pend_hdr_q + hcred_t'(consume_valid) - hcred_t'(leave_valid);
       pend_data_q <= pend_data_q + (consume_valid ? dcred_t'(consume_dcred_i) : '0) -
           (leave_valid ? dcred_t'(leave_dcred_i) : '0);
-      held_hdr_q <= held_hdr_q + hcred_t'(send_valid) - hcred_t'(free_valid);
-      held_data_q <= held_data_q + (send_valid ? dcred_t'(leave_dcred_i) : '0) -
-          (free_valid ? dcred_t'(free_dcred_i) : '0);
+      if (consume_valid) begin
+        spent_hdr_q  <= spent_hdr_q + hcred_t'(1);
+        spent_data_q <= spent_data_q + dcred_t'(consume_dcred_i);
+      end
+      if (refund_valid) begin
+        refunded_hdr_q  <= refunded_hdr_q + hcred_t'(1);
+        refunded_data_q <= refunded_data_q + dcred_t'(leave_dcred_i);
+      end
     end
   end
 
@@ -371,83 +401,121 @@ module tls_fv_credit
   );
 
   // PROPERTY TERMS
+  // The receive room and the credits shown to the egress must each equal their conservation
+  // sum, and stay between zero and the advertised value. The fields count modulo their width,
+  // so a room below zero or past the advertised value shows above the advertised value.
   logic check;
   logic stable_cls;
-  logic rx_room_ok;
-  logic rx_idle;
-  logic rx_at_advertised;
-  logic partner_room_ok;
-  logic partner_idle;
-  logic partner_at_advertised;
-  logic [NUM_CLASSES-1:0] room_ok;
+  hcred_t [NUM_CLASSES-1:0] rx_sum_hdr;
+  dcred_t [NUM_CLASSES-1:0] rx_sum_data;
+  logic [NUM_CLASSES-1:0] rx_hdr_sum_here;
+  logic [NUM_CLASSES-1:0] rx_data_sum_here;
+  logic [NUM_CLASSES-1:0] rx_hdr_field_here;
+  logic [NUM_CLASSES-1:0] rx_data_field_here;
   logic [NUM_CLASSES-1:0] room_full;
   logic [NUM_CLASSES-1:0] delivered_full;
-  logic [NUM_CLASSES-1:0] inf_ok;
-  logic [NUM_CLASSES-1:0] rest_ok;
+  logic rx_hdr_sum_ok;
+  logic rx_data_sum_ok;
+  logic rx_hdr_field_ok;
+  logic rx_data_field_ok;
+  logic rx_idle;
+  logic rx_at_advertised;
 
   assign check = rst_ni;
   assign stable_cls = (active_cls_i == active_q) && (active_cls_i != 2'd3);
 
-  // Room is the credits allocated less those received. Below zero or past the advertised value
-  // it shows above the advertised value, because the fields are modulo their width.
   always_comb begin
     for (int c = 0; c < NUM_CLASSES; c++) begin
-      room_ok[c] = (u_rx.room_hdr[c] <= ADV_HDR[c]) && (u_rx.room_data[c] <= ADV_DATA[c]);
+      rx_sum_hdr[c] = ADV_HDR[c] - consumed_hdr_q[c] + returned_hdr_q[c];
+      rx_sum_data[c] = ADV_DATA[c] - consumed_data_q[c] + returned_data_q[c];
+      rx_hdr_sum_here[c] = (u_rx.room_hdr[c] == rx_sum_hdr[c]);
+      rx_data_sum_here[c] = (u_rx.room_data[c] == rx_sum_data[c]);
+      rx_hdr_field_here[c] = (u_rx.room_hdr[c] <= ADV_HDR[c]);
+      rx_data_field_here[c] = (u_rx.room_data[c] <= ADV_DATA[c]);
       room_full[c] = (u_rx.room_hdr[c] == ADV_HDR[c]) && (u_rx.room_data[c] == ADV_DATA[c]);
-      delivered_full[c] = (delivered_hdr_q[c] - received_hdr_q[c] == ADV_HDR[c]) &&
-          (delivered_data_q[c] - received_data_q[c] == ADV_DATA[c]);
-      inf_ok[c] = (c != 32'(cls)) || !init_done_q ||
-          ((avail[c].hdr_inf == (init_hdr_q == '0)) && (avail[c].data_inf == (init_data_q == '0)));
-      rest_ok[c] = (c == 32'(cls)) || (avail[c] == '0);
+      delivered_full[c] = (delivered_hdr_q[c] - consumed_hdr_q[c] == ADV_HDR[c]) &&
+          (delivered_data_q[c] - consumed_data_q[c] == ADV_DATA[c]);
     end
   end
 
-  assign rx_room_ok = &room_ok;
-  assign rx_idle = open_q && !cur_valid_q && (out_hdr_q == '0) && !drop_seen_q;
+  assign rx_hdr_sum_ok = &rx_hdr_sum_here;
+  assign rx_data_sum_ok = &rx_data_sum_here;
+  assign rx_hdr_field_ok = &rx_hdr_field_here;
+  assign rx_data_field_ok = &rx_data_field_here;
+  assign rx_idle = open_q && !cur_valid_q && (stored_hdr == '0) && !drop_seen_q;
   assign rx_at_advertised = (&room_full) && (fc_pending || (&delivered_full));
 
-  assign partner_room_ok = !init_done_q ||
-      ((avail_cls.hdr_inf || (avail_cls.hdr <= init_hdr_q)) &&
-       (avail_cls.data_inf || (avail_cls.data <= init_data_q))) && (&inf_ok) && (&rest_ok);
-  assign partner_idle = init_done_q && (pend_hdr_q == '0) && (held_hdr_q == '0) && !update_owed_q;
+  // The partner's last value is its InitFC value plus the freed credits it carried. Classes
+  // with no InitFC show nothing.
+  hcred_t partner_limit_hdr;
+  dcred_t partner_limit_data;
+  hcred_t partner_sum_hdr;
+  dcred_t partner_sum_data;
+  logic [NUM_CLASSES-1:0] partner_hdr_sum_here;
+  logic [NUM_CLASSES-1:0] partner_data_sum_here;
+  logic partner_hdr_sum_ok;
+  logic partner_data_sum_ok;
+  logic partner_hdr_field_ok;
+  logic partner_data_field_ok;
+  logic partner_idle;
+  logic partner_at_advertised;
+
+  assign partner_limit_hdr = (init_hdr_q == '0) ? '0 : init_hdr_q + sent_freed_hdr_q;
+  assign partner_limit_data = (init_data_q == '0) ? '0 : init_data_q + sent_freed_data_q;
+  assign partner_sum_hdr = partner_limit_hdr - spent_hdr_q + refunded_hdr_q;
+  assign partner_sum_data = partner_limit_data - spent_data_q + refunded_data_q;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      if ((c == 32'(cls)) && init_done_q) begin
+        partner_hdr_sum_here[c] = (avail[c].hdr == partner_sum_hdr) &&
+            (avail[c].hdr_inf == (init_hdr_q == '0));
+        partner_data_sum_here[c] = (avail[c].data == partner_sum_data) &&
+            (avail[c].data_inf == (init_data_q == '0));
+      end else begin
+        partner_hdr_sum_here[c]  = (avail[c].hdr == '0) && !avail[c].hdr_inf;
+        partner_data_sum_here[c] = (avail[c].data == '0) && !avail[c].data_inf;
+      end
+    end
+  end
+
+  assign partner_hdr_sum_ok = &partner_hdr_sum_here;
+  assign partner_data_sum_ok = &partner_data_sum_here;
+  assign partner_hdr_field_ok = (init_hdr_q == '0) || (avail_cls.hdr <= init_hdr_q);
+  assign partner_data_field_ok = (init_data_q == '0) || (avail_cls.data <= init_data_q);
+  assign partner_idle = init_done_q && (pend_hdr_q == '0) && (held_hdr == '0) && !update_owed_q;
   assign partner_at_advertised = (avail_cls.hdr_inf || (avail_cls.hdr == init_hdr_q)) &&
       (avail_cls.data_inf || (avail_cls.data == init_data_q));
 
   // INVARIANTS
-  // The counters against the shadow, exactly, so that the properties are inductive. Credits
+  // The counters against the shadow, so that the properties are inductive. Credits
   // outstanding at the receiver are the TLP being received, the stored ones and a drop whose
   // return is still on its way.
   logic [HCRED_W:0] rx_out_hdr;
   logic [DCRED_W:0] rx_out_data;
-  logic [HCRED_W+1:0] partner_out_hdr;
-  logic [DCRED_W+1:0] partner_out_data;
-  logic [NUM_CLASSES-1:0] rx_link_ok;
+  logic [NUM_CLASSES-1:0] rx_count_here;
+  logic [NUM_CLASSES-1:0] rx_rest_here;
   logic [NUM_CLASSES-1:0] fc_link_ok;
+  logic rx_count_ok;
+  logic rx_rest_ok;
+  logic rx_out_hdr_ok;
+  logic rx_out_data_ok;
   logic rx_drop_ok;
   logic rx_closed_ok;
   logic rx_inv;
-  logic partner_inv;
 
-  assign rx_out_hdr = (HCRED_W + 1)'(cur_valid_q) + (HCRED_W + 1)'(out_hdr_q) +
-      (HCRED_W + 1)'(drop_seen_q);
-  assign rx_out_data = (cur_valid_q ? (DCRED_W + 1)'(cur_dcred_q) : '0) +
-      (DCRED_W + 1)'(out_data_q) + (drop_seen_q ? (DCRED_W + 1)'(drop_seen_dcred_q) : '0);
+  assign rx_out_hdr  = (HCRED_W + 1)'(hcred_t'(consumed_hdr_q[cls] - returned_hdr_q[cls]));
+  assign rx_out_data = (DCRED_W + 1)'(dcred_t'(consumed_data_q[cls] - returned_data_q[cls]));
 
   always_comb begin
     for (int c = 0; c < NUM_CLASSES; c++) begin
       logic out_here;
-      rx_link_ok[c] = (u_rx.cr_hdr_q[c] == received_hdr_q[c]) &&
-          (u_rx.cr_data_q[c] == received_data_q[c]);
-      if (c == 32'(cls)) begin
-        rx_link_ok[c] = rx_link_ok[c] && (rx_out_hdr <= (HCRED_W + 1)'(ADV_HDR[c])) &&
-            (rx_out_data <= (DCRED_W + 1)'(ADV_DATA[c])) &&
-            (u_rx.room_hdr[c] == ADV_HDR[c] - hcred_t'(rx_out_hdr)) &&
-            (u_rx.room_data[c] == ADV_DATA[c] - dcred_t'(rx_out_data));
-      end else begin
-        rx_link_ok[c] = rx_link_ok[c] && (u_rx.room_hdr[c] == ADV_HDR[c]) &&
-            (u_rx.room_data[c] == ADV_DATA[c]) && (received_hdr_q[c] == '0) &&
-            (received_data_q[c] == '0);
-      end
+      rx_count_here[c] = (u_rx.cr_hdr_q[c] == consumed_hdr_q[c]) &&
+          (u_rx.cr_data_q[c] == consumed_data_q[c]) &&
+          (u_rx.ca_hdr_q[c] == ADV_HDR[c] + returned_hdr_q[c]) &&
+          (u_rx.ca_data_q[c] == ADV_DATA[c] + returned_data_q[c]);
+      rx_rest_here[c] = (c == 32'(cls)) || ((consumed_hdr_q[c] == '0) &&
+          (consumed_data_q[c] == '0) && (returned_hdr_q[c] == '0) && (returned_data_q[c] == '0));
       out_here = u_rx.out_valid_q && (u_rx.out_type_q == tls_class_e'(c));
       fc_link_ok[c] = !open_q || ((!u_rx.init_q[c] || u_rx.owed_q[c]) &&
           (u_rx.owed_q[c] || (out_here ?
@@ -457,38 +525,61 @@ module tls_fv_credit
     end
   end
 
+  assign rx_count_ok = &rx_count_here;
+  assign rx_rest_ok = &rx_rest_here;
+  assign rx_out_hdr_ok = (rx_out_hdr <= (HCRED_W + 1)'(ADV_HDR[cls])) &&
+      ((HCRED_W + 1)'(cur_valid_q) + (HCRED_W + 1)'(drop_seen_q) <= rx_out_hdr);
+  assign rx_out_data_ok = (rx_out_data <= (DCRED_W + 1)'(ADV_DATA[cls])) &&
+      ((cur_valid_q ? (DCRED_W + 1)'(cur_dcred_q) : '0) +
+       (drop_seen_q ? (DCRED_W + 1)'(drop_seen_dcred_q) : '0) <= rx_out_data) &&
+      ((stored_hdr != '0) || (stored_data == '0));
   assign rx_drop_ok = (u_rx.drop_valid_q == drop_seen_q) && (!drop_seen_q ||
       ((u_rx.drop_cls_q == cls) && (u_rx.drop_dcred_q == drop_seen_dcred_q)));
   assign rx_closed_ok = open_q || ((u_rx.owed_q == '0) && !u_rx.out_valid_q &&
-      (u_rx.init_q == '0) && !cur_valid_q && (out_hdr_q == '0) && (out_data_q == '0));
-  assign rx_inv = (&rx_link_ok) && (&fc_link_ok) && rx_drop_ok && rx_closed_ok &&
-      ((out_hdr_q != '0) || (out_data_q == '0)) && (u_rx.out_type_q != tls_class_e'(3)) &&
+      (u_rx.init_q == '0) && !cur_valid_q && !drop_seen_q && (consumed_hdr_q == '0) && (consumed_data_q == '0) &&
+      (returned_hdr_q == '0) && (returned_data_q == '0));
+  assign rx_inv = rx_count_ok && rx_rest_ok && rx_out_hdr_ok && (&fc_link_ok) &&
+      rx_drop_ok && rx_closed_ok && (u_rx.out_type_q != tls_class_e'(3)) &&
       (u_rx.next_cls_q != tls_class_e'(3));
 
-  assign partner_out_hdr = (HCRED_W + 2)'(pend_hdr_q) + (HCRED_W + 2)'(held_hdr_q) +
-      (HCRED_W + 2)'(hcred_t'(freed_hdr_q - sent_freed_hdr_q));
-  assign partner_out_data = (DCRED_W + 2)'(pend_data_q) + (DCRED_W + 2)'(held_data_q) +
-      (DCRED_W + 2)'(dcred_t'(freed_data_q - sent_freed_data_q));
-  assign partner_inv = (u_partner.init_done_q == (init_done_q ? (NUM_CLASSES'(1) << cls) : '0)) &&
+  // Credits outstanding at the partner are those consumed and neither sent nor refunded,
+  // those sent and not yet freed, and those freed but not yet carried by an UpdateFC.
+  hcred_t partner_out_hdr;
+  dcred_t partner_out_data;
+  logic   partner_link_ok;
+  logic   partner_rest_ok;
+  logic   partner_hdr_out_ok;
+  logic   partner_data_out_ok;
+  logic   partner_inv;
+
+  assign partner_out_hdr = hcred_t'(spent_hdr_q - refunded_hdr_q - sent_freed_hdr_q);
+  assign partner_out_data = dcred_t'(spent_data_q - refunded_data_q - sent_freed_data_q);
+  assign partner_link_ok =
+      (u_partner.init_done_q == (init_done_q ? (NUM_CLASSES'(1) << cls) : '0)) &&
       (!init_done_q || ((u_partner.hdr_inf_q[cls] == (init_hdr_q == '0)) &&
-                        (u_partner.data_inf_q[cls] == (init_data_q == '0)))) &&
-      ((pend_hdr_q != '0) || (pend_data_q == '0)) && ((held_hdr_q != '0) || (held_data_q == '0)) &&
-      (init_done_q || ((pend_hdr_q == '0) && (held_hdr_q == '0) && (freed_hdr_q == '0) &&
-                       (freed_data_q == '0) && (sent_freed_hdr_q == '0) &&
-                       (sent_freed_data_q == '0) && !update_owed_q)) &&
-      (!init_done_q || (init_hdr_q == '0) ||
-       ((u_partner.used_hdr_q[cls] == pend_hdr_q + held_hdr_q + freed_hdr_q) &&
-        (u_partner.limit_hdr_q[cls] == init_hdr_q + sent_freed_hdr_q) &&
-        (partner_out_hdr <= (HCRED_W + 2)'(init_hdr_q)))) &&
-      (!init_done_q || (init_data_q == '0) ||
-       ((u_partner.used_data_q[cls] == pend_data_q + held_data_q + freed_data_q) &&
-        (u_partner.limit_data_q[cls] == init_data_q + sent_freed_data_q) &&
-        (partner_out_data <= (DCRED_W + 2)'(init_data_q)))) &&
+                        (u_partner.data_inf_q[cls] == (init_data_q == '0)) &&
+                        (u_partner.used_hdr_q[cls] == spent_hdr_q - refunded_hdr_q) &&
+                        (u_partner.used_data_q[cls] == spent_data_q - refunded_data_q) &&
+                        (u_partner.limit_hdr_q[cls] == partner_limit_hdr) &&
+                        (u_partner.limit_data_q[cls] == partner_limit_data)));
+  assign partner_rest_ok = (init_done_q || ((pend_hdr_q == '0) && (pend_data_q == '0) &&
+      (freed_hdr_q == '0) && (freed_data_q == '0) && (sent_freed_hdr_q == '0) &&
+      (sent_freed_data_q == '0) && !update_owed_q && (spent_hdr_q == '0) &&
+      (spent_data_q == '0) && (refunded_hdr_q == '0) && (refunded_data_q == '0))) &&
       (update_owed_q ||
        ((sent_freed_hdr_q == freed_hdr_q) && (sent_freed_data_q == freed_data_q))) &&
-      (init_hdr_q < hcred_t'(HALF_HDR)) && (init_data_q < dcred_t'(HALF_DATA)) &&
-      ((HCRED_W + 1)'(pend_hdr_q) + (HCRED_W + 1)'(held_hdr_q) < (HCRED_W + 1)'(HALF_HDR)) &&
-      ((DCRED_W + 1)'(pend_data_q) + (DCRED_W + 1)'(held_data_q) < (DCRED_W + 1)'(HALF_DATA));
+      (init_hdr_q < hcred_t'(HALF_HDR)) && (init_data_q < dcred_t'(HALF_DATA));
+  assign partner_hdr_out_ok =
+      ((HCRED_W + 1)'(flight_hdr) < (HCRED_W + 1)'(HALF_HDR)) && (pend_hdr_q <= flight_hdr) &&
+      ((init_hdr_q == '0) || ((partner_out_hdr <= init_hdr_q) &&
+       (hcred_t'(freed_hdr_q - sent_freed_hdr_q) <= partner_out_hdr)));
+  assign partner_data_out_ok =
+      ((DCRED_W + 1)'(flight_data) < (DCRED_W + 1)'(HALF_DATA)) && (pend_data_q <= flight_data) &&
+      ((init_data_q == '0) || ((partner_out_data <= init_data_q) &&
+       (dcred_t'(freed_data_q - sent_freed_data_q) <= partner_out_data))) &&
+      ((pend_hdr_q != '0) || (pend_data_q == '0)) && ((held_hdr != '0) || (held_data == '0));
+  assign partner_inv = partner_link_ok && partner_rest_ok && partner_hdr_out_ok &&
+      partner_data_out_ok;
 
   // PROPERTIES
 `ifdef FORMAL
@@ -504,42 +595,96 @@ module tls_fv_credit
     if (started_q) assume (stable_cls);
   end
 
-  // Receive counters: never below zero or past the advertised value, and at it when idle
+  // The receive side is proved in two tasks, because no solver returns on the induction step
+  // of its data bound together with the other properties. One task asserts the bound and
+  // assumes the rest held in the cycle before, the other the reverse. The first failure of
+  // either would break one of the two steps, so together they make an unbounded proof.
+  logic rx_rest_held_q;
+  logic rx_bound_held_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rx_rest_held_q  <= 1'b1;
+      rx_bound_held_q <= 1'b1;
+    end else begin
+      rx_rest_held_q <= rx_hdr_sum_ok && rx_data_sum_ok && rx_hdr_field_ok && rx_data_field_ok &&
+          (!rx_idle || rx_at_advertised) && rx_inv;
+      rx_bound_held_q <= rx_out_data_ok;
+    end
+  end
+
+  // Receive counters
 `ifdef FV_RX
   always_comb begin
+    assume (rx_bound_held_q);
     if (check) begin
-      a_rx_room : assert (rx_room_ok);
+      a_rx_hdr_sum : assert (rx_hdr_sum_ok);
+      a_rx_data_sum : assert (rx_data_sum_ok);
+      a_rx_hdr_field : assert (rx_hdr_field_ok);
+      a_rx_data_field : assert (rx_data_field_ok);
       a_rx_idle : assert (!rx_idle || rx_at_advertised);
       a_rx_invariant : assert (rx_inv);
     end
   end
 `endif
+`ifdef FV_RX_BOUND
+  always_comb begin
+    assume (rx_rest_held_q);
+    if (check) begin
+      a_rx_data_bound : assert (rx_out_data_ok);
+    end
+  end
+`endif
 
-  // Partner counters: the same against the partner's InitFC values
+  // Partner counters, bounded
 `ifdef FV_PARTNER
   always_comb begin
     if (check) begin
-      a_partner_room : assert (partner_room_ok);
+      a_partner_hdr_sum : assert (partner_hdr_sum_ok);
+      a_partner_data_sum : assert (partner_data_sum_ok);
+      a_partner_hdr_field : assert (partner_hdr_field_ok);
+      a_partner_data_field : assert (partner_data_field_ok);
       a_partner_idle : assert (!partner_idle || partner_at_advertised);
       a_partner_invariant : assert (partner_inv);
     end
   end
 `endif
 `else
-  a_rx_room :
-  assert property (@(posedge clk_i) disable iff (!check) 1'b1 |-> rx_room_ok);
+  a_rx_hdr_sum :
+  assert property (@(posedge clk_i) disable iff (!check) 1'b1 |-> rx_hdr_sum_ok);
 
-  a_partner_room :
-  assert property (@(posedge clk_i) disable iff (!check) 1'b1 |-> partner_room_ok);
+  a_rx_data_sum :
+  assert property (@(posedge clk_i) disable iff (!check) 1'b1 |-> rx_data_sum_ok);
+
+  a_rx_hdr_field :
+  assert property (@(posedge clk_i) disable iff (!check) 1'b1 |-> rx_hdr_field_ok);
+
+  a_rx_data_field :
+  assert property (@(posedge clk_i) disable iff (!check) 1'b1 |-> rx_data_field_ok);
 
   a_rx_idle :
   assert property (@(posedge clk_i) disable iff (!check) rx_idle |-> rx_at_advertised);
 
-  a_partner_idle :
-  assert property (@(posedge clk_i) disable iff (!check) partner_idle |-> partner_at_advertised);
-
   a_rx_invariant :
   assert property (@(posedge clk_i) disable iff (!check) 1'b1 |-> rx_inv);
+
+  a_rx_data_bound :
+  assert property (@(posedge clk_i) disable iff (!check) 1'b1 |-> rx_out_data_ok);
+
+  a_partner_hdr_sum :
+  assert property (@(posedge clk_i) disable iff (!check) 1'b1 |-> partner_hdr_sum_ok);
+
+  a_partner_data_sum :
+  assert property (@(posedge clk_i) disable iff (!check) 1'b1 |-> partner_data_sum_ok);
+
+  a_partner_hdr_field :
+  assert property (@(posedge clk_i) disable iff (!check) 1'b1 |-> partner_hdr_field_ok);
+
+  a_partner_data_field :
+  assert property (@(posedge clk_i) disable iff (!check) 1'b1 |-> partner_data_field_ok);
+
+  a_partner_idle :
+  assert property (@(posedge clk_i) disable iff (!check) partner_idle |-> partner_at_advertised);
 
   a_partner_invariant :
   assert property (@(posedge clk_i) disable iff (!check) 1'b1 |-> partner_inv);

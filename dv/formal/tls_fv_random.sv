@@ -63,31 +63,38 @@ module tls_fv_random;
 
   // CREDIT COUNTERS
   // The last TLP in flight is returned, sent or freed with the data it has left, as a real
-  // partner would, so that the counters come back to rest.
+  // partner would, so that the counters come back to rest. In some stretches small TLPs are
+  // stored and nothing is returned or freed, so that the header credits run out too.
+  logic credit_hold_q;
+
+  always @(negedge clk) begin
+    if (cycle % 512 == 0) credit_hold_q <= (rand_word() % 3 == 0);
+  end
+
   tls_fv_credit u_credit (
       .clk_i(clk),
       .rst_ni(rst_n),
-      .port_rst_i(credit_raw[0] && bias[19:12] == '0),
+      .port_rst_i(credit_raw[0] && bias[19:12] == '0 && !credit_hold_q),
       .active_cls_i(credit_cls),
       .open_try_i(credit_raw[1]),
-      .sop_try_i(credit_raw[2] && !pm_quiet_q[1]),
-      .sop_dcred_i(bias[20] ? 9'(credit_raw[8:3]) : credit_raw[11:3]),
+      .sop_try_i(credit_raw[2] && (!pm_quiet_q[1] || credit_hold_q)),
+      .sop_dcred_i(credit_hold_q ? 9'(credit_raw[4:3]) : bias[20] ? 9'(credit_raw[8:3]) : credit_raw[11:3]),
       .single_i(credit_raw[12]),
       .end_try_i(credit_raw[13]),
-      .end_kind_i(credit_raw[15:14]),
-      .ret_try_i(credit_raw[16]),
-      .ret_dcred_i(u_credit.out_hdr_q == 8'd1 ? 6'(u_credit.out_data_q) : 6'(credit_raw[18:17])),
+      .end_kind_i(credit_hold_q ? 2'd3 : credit_raw[15:14]),
+      .ret_try_i(credit_raw[16] && !credit_hold_q),
+      .ret_dcred_i(u_credit.stored_hdr == 8'd1 ? 6'(u_credit.stored_data) : 6'(credit_raw[18:17])),
       .fc_out_ready_i(credit_raw[23]),
       .fc_try_i(credit_raw[24]),
       .init_hdr_i(bias[22] ? '0 : 8'(credit_raw[30:25])),
       .init_data_i(bias[23] ? '0 : 12'(credit_raw[40:31])),
-      .consume_try_i(credit_raw[41] && !pm_quiet_q[0]),
+      .consume_try_i(credit_raw[41] && (!pm_quiet_q[0] || credit_hold_q)),
       .consume_dcred_i(bias[26] ? credit_raw[47:42] : 6'(credit_raw[43:42])),
       .leave_try_i(credit_raw[48]),
       .leave_refund_i(credit_raw[49] && credit_raw[50]),
       .leave_dcred_i  (u_credit.pend_hdr_q == 8'd1 ? 6'(u_credit.pend_data_q) : 6'(credit_raw[52:51])),
-      .free_try_i(credit_raw[57]),
-      .free_dcred_i(u_credit.held_hdr_q == 8'd1 ? 6'(u_credit.held_data_q) : 6'(credit_raw[59:58]))
+      .free_try_i(credit_raw[57] && !credit_hold_q),
+      .free_dcred_i(u_credit.held_hdr == 8'd1 ? 6'(u_credit.held_data) : 6'(credit_raw[59:58]))
   );
 
   // L1 COORDINATION
@@ -135,6 +142,7 @@ module tls_fv_random;
   int unsigned seen_track_waited;
   int unsigned seen_rx_idle;
   int unsigned seen_partner_idle;
+  int unsigned seen_credit[10];
   int unsigned seen_up_l1;
   int unsigned seen_exit_due;
 
@@ -145,6 +153,22 @@ module tls_fv_random;
       seen_rx_idle <= seen_rx_idle + 32'(u_credit.rx_idle && !u_credit.fc_pending);
       seen_partner_idle <= seen_partner_idle + 32'(u_credit.partner_idle && (u_credit.freed_hdr_q != '0));
       seen_up_l1 <= seen_up_l1 + 32'(u_pm.up_l1_rise);
+      seen_credit[0] <= seen_credit[0] + 32'(u_credit.count_valid && u_credit.return_hdr != '0);
+      seen_credit[1] <= seen_credit[1] + 32'(u_credit.takeback_valid && u_credit.cur_dcred_q != '0);
+      seen_credit[2] <= seen_credit[2] + 32'(u_credit.u_rx.room_hdr[u_credit.cls] == '0);
+      seen_credit[3] <= seen_credit[3] + 32'(u_credit.open_q && !u_credit.cur_valid_q &&
+          (u_credit.u_rx.room_hdr[u_credit.cls] != '0) && !u_credit.chk_ok);
+      seen_credit[4] <= seen_credit[4] + 32'(u_credit.count_valid && u_credit.drop_seen_q &&
+          (u_credit.stored_data != '0));
+      seen_credit[5] <= seen_credit[5] + 32'(u_credit.consume_valid && u_credit.refund_valid);
+      seen_credit[6] <= seen_credit[6] + 32'(u_credit.fc_valid && !u_credit.fc_init &&
+          u_credit.consume_valid && (u_credit.init_data_q != '0));
+      seen_credit[7] <= seen_credit[7] + 32'(u_credit.init_done_q &&
+          (u_credit.init_hdr_q != '0) && (u_credit.avail_cls.hdr == '0));
+      seen_credit[8] <= seen_credit[8] + 32'(u_credit.init_done_q && u_credit.consume_try_i &&
+          (u_credit.init_data_q != '0) && (u_credit.avail_cls.data < 12'(u_credit.consume_dcred_i)));
+      seen_credit[9] <= seen_credit[9] + 32'(u_credit.update_owed_q &&
+          (u_credit.pend_hdr_q != '0) && (u_credit.held_hdr != '0));
       seen_exit_due <= seen_exit_due + 32'(u_pm.exit_due != '0);
     end
   end
@@ -163,10 +187,12 @@ module tls_fv_random;
     seen_track_waited = 0;
     seen_rx_idle = 0;
     seen_partner_idle = 0;
+    seen_credit = '{default: 0};
     seen_up_l1 = 0;
     seen_exit_due = 0;
     rst_n = 1'b0;
     credit_cls = 2'($urandom_range(0, 2));
+    credit_hold_q = 1'b0;
     order_track = 3'($urandom);
     pm_quiet_q = '0;
     pm_link_q = '0;
@@ -177,7 +203,7 @@ module tls_fv_random;
       cycle++;
       if (cycle % RESET_EVERY == 0) begin
         rst_n = 1'b0;
-        credit_cls = 2'($urandom_range(0, 2));
+        credit_cls = 2'((credit_cls + 1) % 3);
         order_track = 3'($urandom);
         @(negedge clk);
         rst_n = 1'b1;
@@ -187,10 +213,21 @@ module tls_fv_random;
     require(seen_track_waited, "tracked entry at its head behind a posted request");
     require(seen_rx_idle, "receive side idle with every update delivered");
     require(seen_partner_idle, "partner credits idle after a free");
+    require(seen_credit[0], "receive count and return in one cycle");
+    require(seen_credit[1], "receive takeback with data");
+    require(seen_credit[2], "receive header room used up");
+    require(seen_credit[3], "receive TLP refused for data credits");
+    require(seen_credit[4], "receive count with a drop and stored data outstanding");
+    require(seen_credit[5], "partner consume and refund in one cycle");
+    require(seen_credit[6], "partner UpdateFC with a consume in one cycle");
+    require(seen_credit[7], "partner header credits used up");
+    require(seen_credit[8], "partner data credits short of a TLP");
+    require(seen_credit[9], "partner update owed with TLPs pending and held");
     require(seen_up_l1, "upstream L1 requested");
     require(seen_exit_due, "port in a low state holding work");
     $display("%0d cycles, reached %0d %0d %0d %0d %0d %0d", cycle, seen_track_pop,
              seen_track_waited, seen_rx_idle, seen_partner_idle, seen_up_l1, seen_exit_due);
+    $display("credit cases reached %p", seen_credit);
     $display("TEST PASSED");
     $finish;
   end
