@@ -335,12 +335,15 @@ reset_held_route      port 1 gives one credit of each type and returns none,
 reset_held_peer       the same from port 3 with TLPs of two beats, where
                       port 2 resets by Secondary Bus Reset for two of the
                       kinds and by link down for one
-reset_poison_np       an AtomicOp that ends with the RX error flag after its
-                      first beat went out at port 1, a read from the other
-                      source held behind it, the DLL stopping at the poisoned
-                      end and the link dropping: one UR for the read, the
-                      replay done once after the port is back, from port 0 and
-                      from a peer
+reset_poison_np       an AtomicOp offered at port 1 with ``tx_ready`` low that
+                      ends with the RX error flag before its first beat is
+                      taken, a read from the same or the other source waiting
+                      behind it, and port 1's DLL taking the AtomicOp poisoned
+                      and then stopping. The link drops 0 to 12 cycles after
+                      the poisoned end: one UR for the read, the replay done
+                      once after the port is back, from port 0 and from a
+                      peer. The test fails unless some round showed the whole
+                      window at the ports
 reset_rx_drain        a downstream link dropped 0 to 15 cycles after the last
                       beat of a write from that port to port 0, with port 0's
                       egress open and stalled: the write is forwarded every
@@ -984,7 +987,10 @@ The counts below come from the nine runs of the four tests in the regression
 list, built by ``scripts/regress.py --coverage`` and merged by
 ``scripts/coverage.py``. ``pme_take_reset``, ``pme_marker_copy`` and
 ``reset_poison_np`` ran in the default build and with two downstream ports,
-and ``pme_ack_link`` also with eight. Every run passed.
+and ``pme_ack_link`` also with eight. Every run passed. The counts of the two
+``c_poison_np`` windows come from a later run of ``reset_poison_np`` alone in
+the same two builds, after the test was changed to let the failing end in
+while port 1 still offers the AtomicOp's first beat. Both runs passed.
 
 ====================================  ===================  =======================================  ===============  =====
 Cover property                        Module               Window                                   Test             Count
@@ -999,10 +1005,10 @@ Cover property                        Module               Window               
 ``c_copy_marks_marker_stale``         tls_pm_ack           a copy given to a port while its         pme_marker_copy  4
                                                            marker is in flight, which makes the
                                                            marker stale
-``c_poison_np_held``                  tls_xbar_egress      a non-posted request that ends           reset_poison_np  0
+``c_poison_np_held``                  tls_xbar_egress      a non-posted request that ends           reset_poison_np  8
                                                            poisoned before its first beat has
                                                            left, held for its own sent pulse
-``c_poison_np_reset_window``          tls_xbar_egress      that request released by its own pulse   reset_poison_np  0
+``c_poison_np_reset_window``          tls_xbar_egress      that request released by its own pulse   reset_poison_np  8
                                                            while a later request still waits for
                                                            its first beat, and a port reset's
                                                            drain beginning before the next pulse
@@ -1010,25 +1016,24 @@ Cover property                        Module               Window               
 
 ``c_turn_off_reset_before_link`` and ``c_turn_off_link_at_ack_request`` were
 hit once in every run of their tests, and ``c_copy_marks_marker_stale``
-twice in each run of ``pme_marker_copy``. What was not hit:
+twice in each run of ``pme_marker_copy``. ``c_poison_np_held`` and
+``c_poison_np_reset_window`` were hit four times in each run of
+``reset_poison_np``, which has four rounds, so the case of the design review
+(Changes of the port reset and PME_TO_Ack round, row 4) is exercised from
+port 0 and from a peer, with the read from the same and from the other
+source. The test holds port 1's ``tx_ready`` low until the AtomicOp has
+ended with the RX error flag, and it prints for each round whether the ports
+showed the first beat offered before that end, the read waiting at the
+poisoned end and the read's first beat not taken at the link drop.
 
-* A copy given to a port in the cycle its reset marker is linked cannot
-  occur in this design. A port that owes a marker is not live, and it opens
-  again no earlier than the cycle its marker link reaches ``tls_pm_ack``. A
-  PME_Turn_Off is routed to the open ports and reaches ``tls_pm_ack`` two
-  cycles later, so a copy follows the marker link by two cycles at the
-  earliest and marks the marker stale instead, which
-  ``c_copy_marks_marker_stale`` counts. ``tls_pm_ack`` asserts it
-  (``a_no_copy_at_marker_link``) in every run instead of covering it.
-* ``c_poison_np_held`` and ``c_poison_np_reset_window`` are not reached by
-  ``reset_poison_np``. The test lets the failing end arrive only once port
-  1's DLL has taken the AtomicOp's first beat, so the request ends poisoned
-  after that beat has left and is released as sent. No poisoned request is
-  held, so the case of the design review (Changes of the port reset and
-  PME_TO_Ack round, row 4) is not exercised. Reaching it needs port 1's
-  ``tx_ready`` held low while the AtomicOp's first beat is offered, the
-  failing end let in, and the link dropped after the AtomicOp's beats but
-  before the read's first beat is taken.
+A copy given to a port in the cycle its reset marker is linked was not hit,
+and it cannot occur in this design. A port that owes a marker is not live,
+and it opens again no earlier than the cycle its marker link reaches
+``tls_pm_ack``. A PME_Turn_Off is routed to the open ports and reaches
+``tls_pm_ack`` two cycles later, so a copy follows the marker link by two
+cycles at the earliest and marks the marker stale instead, which
+``c_copy_marks_marker_stale`` counts. ``tls_pm_ack`` asserts it
+(``a_no_copy_at_marker_link``) in every run instead of covering it.
 
 Results
 ~~~~~~~

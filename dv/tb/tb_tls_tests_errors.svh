@@ -1609,6 +1609,131 @@
       early_fail(1, "fail_bcast_early");
     endtask
 
+    // POISONED REQUEST HELD AT A PORT RESET
+    // An AtomicOp for port 1 whose first beat port 1 offers with tx_ready low, and whose last
+    // beat then ends with the RX error flag, so it leaves poisoned before its first beat was
+    // taken. A read for port 1 waits behind it, from the same source or from the other one.
+    // Port 1's DLL takes the AtomicOp after the failure is known and stops at its poisoned
+    // end, and the link drops 0 to 12 cycles later with the read's first beat never taken.
+    // The read gets exactly one UR, and the AtomicOp's replay completes once after the port
+    // is back. The test fails unless some round showed the whole window at the ports.
+    task test_reset_poison_np();
+      int unsigned p = 1;
+      int unsigned q = 2;
+      int unsigned drop_delay[4] = '{0, 1, 4, 12};
+      int unsigned hits = 0;
+      enumerate();
+      settle();
+      for (int round = 0; round < 4; round++) begin
+        int unsigned src = (round < 2) ? 0 : q;
+        bit same = (round % 2 == 0);
+        int unsigned other = same ? src : ((src == 0) ? q : 0);
+        int unsigned lanes = (src == 0) ? 8 : 4;
+        tb_requester cas_req = (src == 0) ? root.req : env.ep[q].req;
+        tb_requester read_req = (other == 0) ? root.req : env.ep[q].req;
+        longint unsigned poisoned = model.port[p].poisoned_out;
+        longint unsigned errs = model.port[src].errs_injected;
+        int unsigned cas_tag;
+        int unsigned read_tag;
+        int unsigned waited = 0;
+        bit offered_early;
+        bit read_waiting;
+        bit read_untaken;
+        tb_tlp cas;
+        tb_tlp read;
+        get_tag(cas_req, cas_tag);
+        get_tag(read_req, read_tag);
+        cas = make_cas(bar2[p] + 64'h2000 + 64'h100 * round, cas_req.id, 10'(cas_tag));
+        cas.inject_err = 1;
+        read = make_mem(0, bar0[p] + 64'h3000 + 64'h100 * round, 16, 4'hf, 4'hf, read_req.id,
+                        10'(read_tag));
+
+        // the AtomicOp offered at port 1 and not taken
+        model.port[p].ready_pct = 0;
+        wait_cycles(4);
+        model.port[src].replay_hold = 1;
+        model.port[src].hold_beat = (cas.dw.size() - 1) / lanes;
+        model.port[src].send(cas);
+        if (same) model.port[other].send(read);
+        while (!model.port[p].tx_busy) begin
+          if (waited++ > 4000)
+            $fatal(1, "[%0d] reset_poison_np: round %0d: port %0d never offered the AtomicOp",
+                   cycle, round, p);
+          @(tick);
+        end
+        if (!same) begin
+          model.port[other].send(read);
+          wait_queued_np(p, 1, "reset_poison_np");
+        end
+
+        // the failing end while the first beat waits
+        model.port[src].hold_beat = 0;
+        waited = 0;
+        while (model.port[src].errs_injected == errs) begin
+          if (waited++ > 2000)
+            $fatal(1, "[%0d] reset_poison_np: round %0d: the AtomicOp never ended with rx_err",
+                   cycle, round);
+          @(tick);
+        end
+        offered_early = model.port[p].tx_busy && model.port[p].tx_current == null &&
+            model.port[p].poisoned_out == poisoned;
+        if (same) wait_queued_np(p, 1, "reset_poison_np");
+        else wait_cycles(8);
+
+        // the poisoned end, then the link drop
+        model.port[p].stop_on_poison = 1;
+        model.port[p].ready_pct = 100;
+        waited = 0;
+        while (model.port[p].poisoned_out == poisoned) begin
+          if (waited++ > 2000)
+            $fatal(1, "[%0d] reset_poison_np: round %0d: the AtomicOp never ended poisoned",
+                   cycle, round);
+          @(tick);
+        end
+        read_waiting = (queued_np(p) == 1);
+        wait_cycles(drop_delay[round]);
+        read_untaken = (model.port[p].tx_current == null) && (queued_np(p) == 1);
+        model.port[p].link_enable = 0;
+        if (offered_early && read_waiting && read_untaken) hits++;
+        $display("[%0d] reset_poison_np: round %0d: link down %0d cycles after the poisoned end",
+                 cycle, round, drop_delay[round]);
+        $display("reset_poison_np: round %0d: early offer %0d, read waiting %0d, read untaken %0d",
+                 round, offered_early, read_waiting, read_untaken);
+        catch_resets(1 << p);
+        wait_cycles(30);
+        env.ep[p].reset();
+        model.port[p].ready_pct = 100;
+        model.port[p].stop_on_poison = 0;
+        model.port[p].link_enable = 1;
+        wait_ports_ready(1 << p, "reset_poison_np");
+        wait_outcomes();
+        wait_cycles(200);
+        if (read_untaken) begin
+          int unsigned n = read_req.cpls.exists(read_tag) ? read_req.cpls[read_tag].size() : 0;
+          if (n != 1 || read_req.cpls[read_tag][0].status() != STATUS_UR)
+            $fatal(1, "reset_poison_np: round %0d: the read held for port %0d got %0d answers%s",
+                   round, p, n, (n == 1) ? ", not UR" : "");
+        end
+        read_req.free_tag(read_tag);
+
+        // the replay reaches the new device once
+        enumerate();
+        settle();
+        model.port[src].release_replays();
+        wait_tag(cas_req, cas_tag);
+        wait_cycles(300);
+        if (cas_req.cpls[cas_tag].size() != 1 || cas_req.cpls[cas_tag][0].status() != STATUS_SC)
+          $fatal(1, "reset_poison_np: round %0d: the replay got %0d completions", round,
+                 cas_req.cpls[cas_tag].size());
+        cas_req.free_tag(cas_tag);
+        quiet();
+        $display("reset_poison_np: round %0d: one UR for the held read, replay done once", round);
+      end
+      if (hits == 0)
+        $fatal(1, "reset_poison_np: no round dropped the link inside the window");
+      $display("reset_poison_np: %0d of 4 rounds dropped the link inside the window", hits);
+    endtask
+
     // STAGED MSI
     // An MSI waits at port 0 for posted credits while software moves its address and data,
     // between a 32-bit and a 64-bit address. It must carry the values the registers hold when
