@@ -1633,6 +1633,7 @@
         tb_requester read_req = (other == 0) ? root.req : env.ep[q].req;
         longint unsigned poisoned = model.port[p].poisoned_out;
         longint unsigned errs = model.port[src].errs_injected;
+        longint unsigned sent = model.port[p].tlps_out;
         int unsigned cas_tag;
         int unsigned read_tag;
         int unsigned waited = 0;
@@ -1692,7 +1693,8 @@
         end
         read_waiting = (queued_np(p) == 1);
         wait_cycles(drop_delay[round]);
-        read_untaken = (model.port[p].tx_current == null) && (queued_np(p) == 1);
+        read_untaken = model.port[p].tx_current == null && model.port[p].tlps_out == sent &&
+            queued_np(p) == 1;
         model.port[p].link_enable = 0;
         if (offered_early && read_waiting && read_untaken) hits++;
         $display("[%0d] reset_poison_np: round %0d: link down %0d cycles after the poisoned end",
