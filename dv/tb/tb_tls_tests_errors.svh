@@ -1696,12 +1696,15 @@
         read_untaken = model.port[p].tx_current == null && model.port[p].tlps_out == sent &&
             queued_np(p) == 1;
         model.port[p].link_enable = 0;
+
+        // tx_ready may still be high in the cycle the link goes down
+        catch_resets(1 << p);
+        read_untaken &= model.port[p].tx_current == null && model.port[p].tlps_out == sent;
         if (offered_early && read_waiting && read_untaken) hits++;
         $display("[%0d] reset_poison_np: round %0d: link down %0d cycles after the poisoned end",
                  cycle, round, drop_delay[round]);
         $display("reset_poison_np: round %0d: early offer %0d, read waiting %0d, read untaken %0d",
                  round, offered_early, read_waiting, read_untaken);
-        catch_resets(1 << p);
         wait_cycles(30);
         env.ep[p].reset();
         model.port[p].ready_pct = 100;
