@@ -1024,7 +1024,8 @@ port 0 and from a peer, with the read from the same and from the other
 source. The test holds port 1's ``tx_ready`` low until the AtomicOp has
 ended with the RX error flag, and it prints for each round whether the ports
 showed the first beat offered before that end, the read waiting at the
-poisoned end and the read's first beat not taken at the link drop.
+poisoned end and the read's first beat still not taken when port 1 shows its
+reset.
 
 A copy given to a port in the cycle its reset marker is linked was not hit,
 and it cannot occur in this design. A port that owes a marker is not live,
