@@ -243,10 +243,10 @@ no RTL. Row 1 was then checked against the RTL, and rows 2 and 3 were fixed.
 3   A completely received TLP still in the ingress pipeline     serious   the drain lasts until the port's upsizer and          reset_rx_drain
     of a port whose reset begins is cleared, although the                 ingress hold no complete TLP, and only then the
     specification forwards such TLPs (same wait as row 2)                 port reset rises
-4   A non-posted request that ends poisoned after its first     minor     not fixed: keep such a request held until its own     reset_poison_np, which
-    word was offered still sends its first-beat pulse, which              pulse, or tag each mark                               passes, so the fault is
-    releases the next held request early, so a reset right                                                                      either gone or not reached
-    after leaves that request with no UR                                                                                        by it
+4   A non-posted request that ends poisoned after its first     minor     none needed: the RTL already holds such a request     reset_poison_np, with
+    word was offered still sends its first-beat pulse, which              until its own pulse, so the next held request is      its two cover windows
+    releases the next held request early, so a reset right                released by its own                                   hit in every run
+    after leaves that request with no UR
 5   A staged MSI keeps the address and data read at its load,   minor     a staged MSI that differs from its registers is       msi_staged
     so a change of the MSI registers while port 0 lacks                   withdrawn and loaded again until port 0's egress
     posted credits is not seen                                            chooses it, and the register section states when
