@@ -313,3 +313,30 @@ answer from one egress in the same cycle (the pending mask is in flops), on
 the ranks the restore moves back, on a cancelled choice in the round robin
 (it counts as a grant), and on when a dropped PME_Turn_Off with no live port
 is linked (at its last word). The notes now say each.
+
+Held-route faults
+-----------------
+
+Two faults were found by ``reset_held_more`` and by a trace of a
+``reset_held_route`` run on eight downstream ports. Both come from the
+ingress pipeline that lies ahead of the buffer check. Row 1 was fixed in the
+RTL. In row 2 the specification was wrong, because the design relies on word
+0 waiting at the buffer input with the words behind it still inside the port
+(rows 2 and 3 of the port reset round), and the header entry count of 244 at
+port 0 is right (240 header credits and four spares).
+
+==  ==========================================================  ========  ====================================================  ==========================
+#   Failing case                                                Severity  Fix                                                   Covered by
+==  ==========================================================  ========  ====================================================  ==========================
+1   Six failed requests held at stalled links use every entry   serious   the ingress keeps the open ports of the take cycle    reset_held_more
+    of port 0 once 238 credited TLPs are in, so the next one              with every word and routes by them, and ``routed_o``
+    waits at the buffer input and a one-beat TLP for port 2               also names every port that was open at the take of a
+    waits behind it in the ingress, not yet routed. Port 2's              word 0 not yet routed, so the drain lasts until that
+    link drops, its drain ends without seeing that TLP, and               TLP is linked and dropped
+    the TLP is routed to the new link once an entry is freed
+2   With 239 credited TLPs and five failed requests held,       minor     the specification now places the room check at the    reset_held_route (the TLP
+    every entry of port 0 is in use, but ``rx_ready`` stays               buffer input and states the five words held ahead of  is taken whole while every
+    high and the next TLP is taken, against the rule that a               it, and the one more word in a downstream port's      entry is in use)
+    port takes a first beat only when an entry and its chunks             width converter
+    are free
+==  ==========================================================  ========  ====================================================  ==========================

@@ -138,16 +138,21 @@ of the rate at that round trip.
 
 The switch keeps the first 256 bits of a TLP in a header entry and the rest in
 chunks of 64 bytes, so a TLP of ``d`` dwords (header, data and digest) takes
-``floor(ceil(d/8) / 2)`` chunks. A port takes the first beat of a TLP only when
-a header entry and that many chunks, counted from the header's Length and TD,
-are free.
+``floor(ceil(d/8) / 2)`` chunks. The first 256 bits of a TLP enter the buffer
+only when a header entry and that many chunks, counted from the header's
+Length and TD, are free. Ahead of the buffer every port holds five words of
+256 bits in its decode pipeline, and a downstream port one more word in its
+width converter. The port keeps taking beats into these while the first 256
+bits wait, so for want of buffer room ``rx_ready`` falls only when they are
+full.
+
 The buffer of each port is sized so that every mix of TLPs within the
 advertised credits fits, together with four TLPs discarded for ``rx_err``
 that egresses had already chosen to send when the failure became known. ``rx_ready`` is therefore never low at the first beat of a TLP
 that fits the credits while at most four such TLPs are held. A non-posted
 request among them that an egress has begun to offer is held until its first
 beat has left that egress, so while links stall more than four can be held,
-and the first beat can then wait for those links.
+and a TLP can then wait inside the port for those links.
 
 =====================  =========  =========  =========
 Buffer per port        MPS 128    MPS 256    MPS 512
@@ -314,7 +319,9 @@ while its link is up, it is not in reset, the effects of its last reset (see
 Resets) have been queued behind its earlier posted requests to port 0, and
 every TLP queued for it before that reset has been dropped or answered. After
 a short reset with a long queue the port therefore comes back some cycles
-after its reset condition ends.
+after its reset condition ends. A TLP sees a port as live or not as it was
+when the port the TLP arrives on took its first 256 bits, however long the
+TLP then waits ahead of the buffer.
 
 Power state D3hot
 ~~~~~~~~~~~~~~~~~

@@ -76,7 +76,9 @@ Main path
    stream to match. Its output carries word 0 together with ``tls_desc_t``
    and then the other words. It converts Type 1 to Type 0 in word 0 and, for
    a configuration read of the switch, writes the read data into dword 3 of
-   word 0 before passing it on.
+   word 0 before passing it on. The skid holds two words and the stages one
+   each, so the receive edge keeps taking words while word 0 waits at the
+   buffer input, until five words are inside.
 3. ``tls_credit`` writes word 0 into the header store entry it allocates and
    the other words into 64-byte payload chunks. One cycle after the word is
    taken it presents ``link_o`` to every egress.
@@ -538,34 +540,42 @@ at the egress or on its way there:
 * no TLP in the egress slots;
 * an empty relink register and held list;
 * no proxy release owed to egress e;
-* no ingress holding a word 0 routed to e that its source buffer has not
-  taken yet (``routed_o`` of ``tls_ingress``).
+* no ingress holding a word 0 that is routed to e, or that was taken while
+  e was open and is not routed yet, and that its source buffer has not taken
+  (``routed_o`` of ``tls_ingress``).
 
 Until then the crossbar shows the port as closed (``eg_closed_o``), and the
-switch routes to it as to a port that is not live and gates its transmit
-and receive edges. Nothing is routed to egress e during the drain, so only
-TLPs routed before the reset are dropped, also after a reset shorter than the
-queue. A new request therefore never meets a held entry or a relink of the
-previous reset.
+switch gates its transmit and receive edges. The ingress keeps the open ports
+of the cycle in which it took each word, and routing reads those rather than
+the ports open at stage 3. A word 0 taken during the drain is therefore
+routed as to a port that is not live, and one taken before it still names e
+when it is routed during the drain, so it is linked while the egress drains
+and is dropped. Only TLPs taken before the reset are dropped, also after a
+reset shorter than the queue, and a new request never meets a held entry or
+a relink of the previous reset.
 
 The last condition covers a TLP that waits longer than the drain between
 routing and its queue. Word 0 waits at the input of its source buffer while
 no header entry or chunk room is free there, for example while the credits
 are taken by TLPs for a blocked egress and failed requests held at stalled
-links take the spare entries. ``routed_o`` is the egress mask of the word 0
-in the ingress output register, from the routing cycle until the buffer takes
-it, and ``occupied_o`` covers the cycle of the link that follows. Such a TLP
-is therefore linked while the egress still drains. It is dropped, and a
+links take the spare entries. The words behind it then wait in the skid and
+the first two stages, where a word 0 is not routed yet. ``routed_o`` is the
+egress mask of the word 0 in the ingress output register, from the routing
+cycle until the buffer takes it, together with every port that was open when
+a word 0 still ahead of stage 3 was taken (one count per port), and
+``occupied_o`` covers the cycle of the link that follows. Such a TLP is
+therefore linked while the egress still drains. It is dropped, and a
 non-posted request among them is relinked for its UR as above.
 
 ``occupied_o`` is built from the head registers and the links of the cycle.
 A head register is valid exactly while its list holds an entry, which
 ``tls_order_list`` asserts, so the cycle after a pop never ends the drain
-with an entry still in a list. A routed word 0 names only open ports, the
-upstream port and the source port itself, which ``tls_ingress`` asserts at
-routing. A bit for the source port belongs to a completion that the switch
-builds for that port, which is linked at its last word, and the port's own
-``port_rst`` clears that TLP from the ingress and the buffer input.
+with an entry still in a list. A routed word 0 names only ports open at its
+take, the upstream port and the source port itself, which ``tls_ingress``
+asserts at routing. A bit for the source port belongs to a completion that
+the switch builds for that port, which is linked at its last word, and the
+port's own ``port_rst`` clears that TLP from the ingress and the buffer
+input, so ``routed_o`` keeps no count for the source port.
 
 A PME_Turn_Off copy routed to the port before its reset can still be linked
 while the egress drains, and the drain drops it. The switch therefore passes

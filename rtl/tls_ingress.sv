@@ -18,7 +18,7 @@ module tls_ingress
     input  logic                          out_ready_i,
     output tls_ing_word_t                 out_word_o,
     output tls_desc_t                     out_desc_o,       // valid with the first word
-    output logic          [NUM_PORTS-1:0] routed_o,         // per egress, word 0 not yet taken
+    output logic          [NUM_PORTS-1:0] routed_o,         // per egress, word 0 that may go there
     output logic                          cfg_req_valid_o,
     output tls_cfg_req_t                  cfg_req_o,
     input  logic                          cfg_rsp_valid_i,
@@ -88,6 +88,12 @@ module tls_ingress
     return ok && !fmt_bits[2];
   endfunction
 
+  // Skid entry, with the ports open when the word was taken
+  typedef struct packed {
+    tls_beat_t beat;
+    logic [NUM_PORTS-1:0] live;
+  } skid_t;
+
   // PIPELINE CONTROL
   logic accept_en_q;  // low during and right after reset
   logic skid_full;
@@ -95,10 +101,12 @@ module tls_ingress
   logic skid_push;
   logic skid_pop;
   logic [SKID_CNT_W-1:0] skid_count;
-  tls_beat_t skid_head;
+  skid_t skid_in;
+  skid_t skid_head;
   logic in_fire;
   logic src_valid;
   tls_beat_t src_beat;
+  logic [NUM_PORTS-1:0] src_live;
   logic fence;
   logic s1_ready;
   logic s2_ready;
@@ -125,19 +133,22 @@ module tls_ingress
 
   // The skid takes a word only when stage 1 cannot, so an empty skid adds no latency.
   assign src_valid = !skid_empty || in_fire;
-  assign src_beat = skid_empty ? in_beat_i : skid_head;
+  assign src_beat = skid_empty ? in_beat_i : skid_head.beat;
+  assign src_live = skid_empty ? port_live_i : skid_head.live;
   assign skid_push = in_fire && !(skid_empty && s1_load);
   assign skid_pop = s1_load && !skid_empty;
+  assign skid_in.beat = in_beat_i;
+  assign skid_in.live = port_live_i;
 
   tls_fifo #(
-      .T    (tls_beat_t),
+      .T    (skid_t),
       .DEPTH(SKID_DEPTH)
   ) u_skid (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .clear_i    (port_rst_i),
       .push_i     (skid_push),
-      .push_data_i(in_beat_i),
+      .push_data_i(skid_in),
       .full_o     (skid_full),
       .pop_i      (skid_pop),
       .pop_data_o (skid_head),
@@ -340,6 +351,58 @@ module tls_ingress
       .bus_sec_hit_o  (bus_sec_hit)
   );
 
+  // OPEN PORTS AT THE TAKE
+  // Routing reads port liveness as it was when word 0 was taken, not when the word reaches
+  // stage 3. A word 0 can wait in the pipeline behind a TLP that has no room in the buffer for
+  // as long as the buffer stays full, and a port that was reset meanwhile must still see it
+  // as routed before its reset, so that its drain drops it.
+  localparam int unsigned UNROUTED_W = $clog2(PIPE_DEPTH + 1);
+
+  logic [NUM_PORTS-1:0] s1_live_q;
+  logic [NUM_PORTS-1:0] s2_live_q;
+  logic in_first;
+  logic route_first;
+  logic [NUM_PORTS-1:0][UNROUTED_W-1:0] unrouted_q;  // word 0s before stage 3, per open port
+  logic [NUM_PORTS-1:0] unrouted_any;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_live_q <= '0;
+      s2_live_q <= '0;
+    end else begin
+      if (s1_load) begin
+        s1_live_q <= src_live;
+      end
+      if (s2_load) begin
+        s2_live_q <= s1_live_q;
+      end
+    end
+  end
+
+  assign in_first = in_fire && in_beat_i.sop;
+  assign route_first = s3_load && s2_beat_q.sop;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      unrouted_q <= '0;
+    end else if (port_rst_i) begin
+      unrouted_q <= '0;
+    end else begin
+      for (int e = 0; e < NUM_PORTS; e++) begin
+        if ((in_first && port_live_i[e]) && !(route_first && s2_live_q[e])) begin
+          unrouted_q[e] <= unrouted_q[e] + 1'b1;
+        end else if (!(in_first && port_live_i[e]) && (route_first && s2_live_q[e])) begin
+          unrouted_q[e] <= unrouted_q[e] - 1'b1;
+        end
+      end
+    end
+  end
+
+  // A reset of this port clears its own pipeline, so its own bit needs no count.
+  for (genvar e = 0; e < NUM_PORTS; e++) begin : g_unrouted
+    assign unrouted_any[e] = (e != PORT) && (unrouted_q[e] != '0);
+  end
+
   // STAGE 3 ROUTING
   tls_hdr_dw0_t s2_dw0;
   tls_req_dw1_t s2_dw1;
@@ -372,7 +435,7 @@ module tls_ingress
       .bus_range_hit_i  (bus_range_hit),
       .bus_sec_hit_i    (bus_sec_hit),
       .route_i          (route_i),
-      .port_live_i      (port_live_i),
+      .port_live_i      (s2_live_q),
       .rx_cls_o         (rx_cls),
       .action_o         (action),
       .egress_mask_o    (egress_mask),
@@ -588,7 +651,8 @@ module tls_ingress
   assign out_word_o.rx_err = s3_rx_err_q;
   assign out_word_o.data = s3_data_q;
   assign out_desc_o = s3_desc_q;
-  assign routed_o = (s3_valid_q && s3_sop_q) ? s3_desc_q.egress_mask[NUM_PORTS-1:0] : '0;
+  assign routed_o = ((s3_valid_q && s3_sop_q) ? s3_desc_q.egress_mask[NUM_PORTS-1:0] : '0) |
+      unrouted_any;
   assign cfg_req_valid_o = cfg_req_valid_q;
   assign cfg_req_o = cfg_req_q;
   assign err_valid_o = out_fire && s3_eop_q && s3_log_fire_q;
@@ -678,8 +742,13 @@ module tls_ingress
   a_route_live :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       s3_load && s2_beat_q.sop |->
-      (desc_d.egress_mask[NUM_PORTS-1:0] & ~port_live_i & ~SELF_OR_UP) == '0)
-  else $error("tls_ingress: word 0 routed to a downstream port that is not open");
+      (desc_d.egress_mask[NUM_PORTS-1:0] & ~s2_live_q & ~SELF_OR_UP) == '0)
+  else $error("tls_ingress: word 0 routed to a downstream port not open at its take");
+
+  a_unrouted_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      route_first |-> (unrouted_any | ~s2_live_q | SELF_OR_UP) == '1)
+  else $error("tls_ingress: word 0 routed with no count left for an open port");
 
   a_consume_upstream :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
