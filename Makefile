@@ -170,24 +170,33 @@ synth:
 	  echo "synth: worst setup slack $$setup ps at WC, worst hold slack $$hold ps at BC, clock 1875 ps"; \
 	  echo "synth: worst paths in $(SYNTH_TIMING)/setup_paths_wc.tsv"
 
-# GATE-LEVEL RESET, outside CI
-# The netlist of make synth in Icarus, every register unknown at the start
-GATE_DIR   = $(abspath $(BUILD))/gate
-STDCELLS   = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
-IVERILOG  ?= iverilog
-VVP       ?= vvp
+# GATE-LEVEL RUN, outside CI
+# The netlist of make synth in Icarus, every register unknown at the start: reset, then a
+# short traffic test. Icarus cannot elaborate tls_pkg, so the testbench packs the port fields
+# itself, and a port width that differs from the netlist's stops the build.
+GATE_DIR      = $(abspath $(BUILD))/gate
+GATE_NETLIST ?= $(SYNTH_RESULTS)/1_2_yosys.v
+GATE_MODELS   = $(filter-out %ICGx1_ASAP7_75t_R.sv,$(shell cat rtl/lib/asap7/models.f))
+STDCELLS      = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+IVERILOG     ?= iverilog
+VVP          ?= vvp
 
 gate:
-	@test -f $(SYNTH_RESULTS)/1_2_yosys.v || (echo "gate: no netlist in $(SYNTH_RESULTS), run make synth"; exit 1)
+	@test -f "$(GATE_NETLIST)" || (echo "gate: no netlist at $(GATE_NETLIST), run make synth"; exit 1)
+	@test -n "$(FLOW_HOME)" && test -f $(STDCELLS)/empty.v || (echo "gate: FLOW_HOME holds no ASAP7 cell models"; exit 1)
 	mkdir -p $(GATE_DIR)
-	$(IVERILOG) -g2012 -o $(GATE_DIR)/tb_tls_gate.vvp -D TLS_NUM_DSP=4 -D TLS_MPS=256 \
-	  rtl/tls_pkg.sv rtl/lib/tls_tile_pkg.sv $(wildcard $(STDCELLS)/*RVT*.v) $(STDCELLS)/empty.v \
-	  $(filter-out %ICGx1_ASAP7_75t_R.sv,$(shell cat rtl/lib/asap7/models.f)) \
-	  $(SYNTH_RESULTS)/1_2_yosys.v dv/gate/tb_tls_gate.sv > $(GATE_DIR)/build.log 2>&1 || \
-	  (tail -20 $(GATE_DIR)/build.log; exit 1)
-	$(VVP) -n $(GATE_DIR)/tb_tls_gate.vvp > $(GATE_DIR)/run.log 2>&1 || (tail -20 $(GATE_DIR)/run.log; exit 1)
-	@grep -qx "TEST PASSED" $(GATE_DIR)/run.log || (tail -20 $(GATE_DIR)/run.log; exit 1)
-	@echo "gate: the synthesized netlist leaves reset with every control output known"
+	@start=$$(date +%s); \
+	  $(IVERILOG) -g2012 -s tb_tls_gate -D TLS_NUM_DSP=4 -o $(GATE_DIR)/tb_tls_gate.vvp \
+	    $(wildcard $(STDCELLS)/*RVT*.v) $(STDCELLS)/empty.v $(GATE_MODELS) $(abspath $(GATE_NETLIST)) \
+	    dv/gate/tb_tls_gate.sv > $(GATE_DIR)/build.log 2>&1 || { tail -20 $(GATE_DIR)/build.log; exit 1; }; \
+	  echo "gate: build took $$(($$(date +%s) - start)) s"
+	@! grep -E "expects [0-9]+ bit" $(GATE_DIR)/build.log || (echo "gate: port widths differ from the netlist"; exit 1)
+	@start=$$(date +%s); \
+	  $(VVP) -n $(GATE_DIR)/tb_tls_gate.vvp > $(GATE_DIR)/run.log 2>&1 || { tail -30 $(GATE_DIR)/run.log; exit 1; }; \
+	  echo "gate: simulation took $$(($$(date +%s) - start)) s"
+	@grep -E "^gate: " $(GATE_DIR)/run.log
+	@grep -qx "TEST PASSED" $(GATE_DIR)/run.log || (tail -30 $(GATE_DIR)/run.log; exit 1)
+	@echo "gate: the synthesized netlist leaves reset with every control output known and passes the traffic test"
 
 # LAYOUT, outside CI
 # The switch is too large to lay out whole, so the flow takes one unit of the default
