@@ -585,6 +585,37 @@ enumerates the hierarchy, the test compares the bus numbers and windows read
 back from the bridges with a prediction written from the specification's
 topology, and memory writes and reads reach every endpoint.
 
+Gate-level run
+--------------
+
+``make gate`` runs the netlist of ``make synth`` in Icarus with the PDK's
+RVT cell models and the project's own macro models, outside continuous
+integration. Every register starts unknown, and no value is forced. Icarus
+cannot elaborate the package (its configuration function reads struct
+fields in a constant function), so ``dv/gate/tb_tls_gate.sv`` packs the port
+fields itself in the order of the specification's port tables, and the
+target fails when a port width differs from the netlist's.
+
+The testbench checks every control output for unknown values in every
+cycle from the first, and that no port offers a transfer while the logic
+behind it is in reset. After link-up it checks the InitFC values of every
+port. Port 0 then sets bus numbers, memory windows, a 64-bit prefetchable
+window and the command enables with Type 0 and Type 1 requests and reads the
+registers back, writes to every downstream port and reads the data back from
+an endpoint stand-in that splits the longer read into two completions, and
+sends a Type 1 request to each endpoint, checked after its conversion to
+Type 0. Every downstream port writes upstream, and port 1 reads upstream.
+Every TLP must match a prediction written from the specification's routing
+tables, in order per source and egress. The partner credits are small (four
+headers and 16 data credits) so the switch has to wait for them, and the
+switch's own credits must be back at their advertised values when idle. A
+5,000-cycle watchdog and a 1,500-cycle limit per step stop a hang.
+``TEST PASSED`` is printed only when every step and check ran.
+
+The run left out resets in mid-traffic, the RX error flag, length errors,
+UR and CA answers, power states, messages, INTx and backpressure on the
+credit updates, and the other builds.
+
 Models
 ------
 
