@@ -341,3 +341,46 @@ port 0 is right (240 header credits and four spares).
     port takes a first beat only when an entry and its chunks             width converter
     are free
 ==  ==========================================================  ========  ====================================================  ==========================
+
+Take-time routing review
+------------------------
+
+The change above, routing by the ports open at the take, was reviewed again
+from the documents alone. Row 1 was fixed in the RTL. Row 6 needed only a
+definition in the notes, because the RTL already reads ``port_open``. In
+rows 2, 3, 5 and 7 the behaviour is acceptable to a user of the switch, so
+the specification now states it. Row 4 had two possible outcomes, and we kept
+the one the design gives (the port is seen as at the take), because the
+other would need every word held behind a configuration request to take new
+open ports and adjust its counts. The specification now says so. The review
+also asked the notes to say that a port reset clears the counts of its own
+ingress, which they now do.
+
+==  ==========================================================  ========  ====================================================  ==========================
+#   Failing case                                                Severity  Fix                                                   Covered by
+==  ==========================================================  ========  ====================================================  ==========================
+1   Port 1 waits with four words for port 0 ahead of routing    serious   the upsizer records the open ports in the cycle it    none yet
+    and takes B, a one-beat read for port 2, which stays in               completes a word and passes them to the ingress with  (reset_held_upsize is
+    the upsizer output register. Port 2's link bounces, its               the word, and the switch adds the open ports of a     being written)
+    drain sees no count and ends, and B is later routed to                word 0 in that register to ``routed_o``, so the
+    the new device                                                        drain lasts until B is linked and dropped
+2   Port 0 holds B for port 3 ahead of routing while links      minor     specification: the exit bound counts from routing     none yet
+    stall, so port 3 stays in L1 past the exit bound                      for a TLP that waits ahead of it
+3   A write for port 2 waits in stage 1 of port 1 for buffer    minor     specification: a TLP that waits ahead of routing for  none yet
+    room while port 0 empties bridge 2's window, and the                  buffer room can see either value of a configuration
+    write is decoded with the new window                                  write
+4   Port 0 sets Secondary Bus Reset of bridge 2 and sends M     minor     specification: a TLP port 0 took before the reset     none yet
+    for port 2 a cycle later. M is taken while port 2 is                  condition appeared sees the port live and is dropped
+    open and is dropped by the drain unlogged, where the rule             with the queue, unlogged, with a UR completion for a
+    for later TLPs from port 0 said ended at ingress                      non-posted request
+5   Port 0 holds M for port 2 ahead of routing while links      minor     specification: ``fc_init_ready`` also waits for      none yet
+    stall, and port 2's ``fc_init_ready`` stays low after its             every TLP another port took for it before the reset,
+    link bounces for a reason the specification did not list              which can wait for stalled links
+6   "Open" was not defined. Sampling ``port_live`` alone would  minor     notes: a port is open while ``port_live_o`` is high   none yet
+    count a TLP taken while the drain still runs after the                and ``eg_closed_o`` is low, and the ingress and
+    port comes back, and steady traffic would keep the drain              upsizers read only ``port_open``, as the RTL did
+    on
+7   Back-to-back configuration reads of the switch at port 0    minor     specification: the Flow control rules name the wait  none yet
+    fill the skid behind the fence, so ``rx_ready`` is low at             behind a configuration request at port 0
+    a first beat while the buffer has room
+==  ==========================================================  ========  ====================================================  ==========================

@@ -146,6 +146,13 @@ width converter. The port keeps taking beats into these while the first 256
 bits wait, so for want of buffer room ``rx_ready`` falls only when they are
 full.
 
+At port 0 a configuration request also stops the words behind it ahead of
+the decode stages until the switch has answered it, because a write can
+change the routing of the TLPs that follow. Only two words wait there, so a
+run of configuration requests can hold ``rx_ready`` low at the first beat of
+a TLP while the buffer has room. The guarantee on ``rx_ready`` below leaves
+this wait out.
+
 The buffer of each port is sized so that every mix of TLPs within the
 advertised credits fits, together with four TLPs discarded for ``rx_err``
 that egresses had already chosen to send when the failure became known. ``rx_ready`` is therefore never low at the first beat of a TLP
@@ -317,11 +324,13 @@ non-posted request gets a UR completion, a posted request is dropped and
 logged as UR, and a completion is dropped silently. A downstream port is live
 while its link is up, it is not in reset, the effects of its last reset (see
 Resets) have been queued behind its earlier posted requests to port 0, and
-every TLP queued for it before that reset has been dropped or answered. After
-a short reset with a long queue the port therefore comes back some cycles
-after its reset condition ends. A TLP sees a port as live or not as it was
-when the port the TLP arrives on took its first 256 bits, however long the
-TLP then waits ahead of the buffer.
+every TLP queued for it, or taken for it at another port, before that reset
+has been dropped or answered. After a short reset with a long queue the port
+therefore comes back some cycles after its reset condition ends. A TLP sees
+a port as live or not as it was when the port the TLP arrives on took its
+first 256 bits, however long the TLP then waits ahead of the buffer. At a
+downstream port the first 256 bits are taken in the cycle the second beat of
+the TLP is taken, or its only beat for a TLP of at most four dwords.
 
 Power state D3hot
 ~~~~~~~~~~~~~~~~~
@@ -598,6 +607,12 @@ Wake and exit
   cycles of the cycle the TLP's first 256 bits have entered the switch (the
   exit bound). Routing needs those bits, which at a downstream port take two
   beats. The TLP is held, never dropped.
+* The exit bound assumes that the TLP is routed without waiting. A TLP that
+  waits ahead of routing, behind a TLP of its port that has no buffer room
+  (Flow control) or behind a configuration request at port 0, is routed
+  only when that wait ends, and the 12 cycles then count from its routing.
+  Buffer room can wait for stalled links, so the port can stay in L0s or L1
+  for as long as those links stall.
 * A credit update owed by a port in L0s or L1 makes it assert ``pm_exit``
   within 12 cycles of the cycle the credits are returned (Flow control), so
   at the latest 12 cycles after the last beat of the TLP that frees them is
@@ -899,9 +914,13 @@ A port reset has these effects:
   even while the earlier effects still wait at port 0, because the port may
   have set wires or begun to owe since.
 * ``fc_init_ready`` stays low until the reset has ended, every TLP the port
-  received before it has left the switch, every non-posted request dropped
-  from its queue has been answered or discarded, and the effects above have
-  been applied. The port's credits then start from their advertised values.
+  received before it has left the switch, every TLP another port took for it
+  before the reset has been dropped or answered, every non-posted request
+  dropped from its queue has been answered or discarded, and the effects
+  above have been applied. A TLP taken for it can wait ahead of the buffer of
+  its own port for room (Flow control), so this can wait for stalled links at
+  other ports, with no bound. The port's credits then start from their
+  advertised values.
 
 A port reset starts with a drain of 8 cycles from the appearance of its
 condition. The drain lasts longer while a TLP the port has received
@@ -924,13 +943,27 @@ TLPs from several ports to one egress      weighted round robin over sources;
                                            order between sources is free
 TLPs from one port to one egress           the ordering table above
 a configuration write to the switch and    later TLPs from port 0 see the new
-later TLPs from port 0                     value
+later TLPs from port 0                     value, except a port reset that the
+                                           write starts (next row)
+a configuration write that sets Secondary  a TLP whose first 256 bits port 0
+Bus Reset and later TLPs from port 0 for   took before the reset condition
+the port it resets                         appeared, including those taken
+                                           while the write waited for its
+                                           answer, sees the port live. It is
+                                           dropped with the port's queue, not
+                                           logged, and a non-posted request
+                                           gets a UR completion (Resets)
 a configuration write and TLPs entering    a TLP whose first 256 bits are
 downstream ports                           complete at its port 16 or more
                                            cycles after the write's last beat
                                            sees the new value, one complete
                                            before that beat the old value, and
-                                           one in between either
+                                           one in between either. A TLP that
+                                           waits ahead of routing for buffer
+                                           room (Flow control) is decoded
+                                           when the wait ends and can see
+                                           either value, however early it
+                                           was complete
 a configuration read and write to the      performed in arrival order
 same register
 a TLP queued for an egress and a window    routed by the value at its decode

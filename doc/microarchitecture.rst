@@ -70,8 +70,10 @@ Main path
 ---------
 
 1. ``tls_xbar_upsize`` pairs two 128-bit beats into one ``tls_beat_t``. A
-   beat with ``eop`` ends the word early. At port 0 the DLL's beats are used
-   as they are.
+   beat with ``eop`` ends the word early. In the cycle it completes a word it
+   also records ``port_open`` and passes it on with the word (``out_open_o``),
+   because for routing the first 256 bits of a TLP are taken there. At port
+   0 the DLL's beats are used as they are, with ``port_open`` of the cycle.
 2. ``tls_ingress`` decodes word 0 in three stages and delays the whole word
    stream to match. Its output carries word 0 together with ``tls_desc_t``
    and then the other words. It converts Type 1 to Type 0 in word 0 and, for
@@ -542,12 +544,25 @@ at the egress or on its way there:
 * no proxy release owed to egress e;
 * no ingress holding a word 0 that is routed to e, or that was taken while
   e was open and is not routed yet, and that its source buffer has not taken
-  (``routed_o`` of ``tls_ingress``).
+  (``routed_o`` of ``tls_ingress``);
+* no upsizer holding in its output register a word 0 completed while e was
+  open (``held_o`` of ``tls_xbar_upsize``).
 
 Until then the crossbar shows the port as closed (``eg_closed_o``), and the
-switch gates its transmit and receive edges. The ingress keeps the open ports
-of the cycle in which it took each word, and routing reads those rather than
-the ports open at stage 3. A word 0 taken during the drain is therefore
+switch gates its transmit and receive edges. A port is open while
+``port_live_o`` of ``tls_pm`` is high and ``eg_closed_o`` is low. The drain
+request is ``~port_live``, so ``eg_closed_o`` already covers a port that is
+not live and ``port_open`` is its inverse. Routing, the upsizers and the
+ingress read only ``port_open``. If they read ``port_live`` instead, a word 0
+taken after ``port_live`` rises but before the drain ends would be counted,
+extend the drain and then be dropped, and steady traffic could keep the
+drain on for good.
+
+The open ports of a word are those of the cycle in which its port took it,
+which at a downstream port is the cycle the upsizer completed it. The
+upsizer holds them in its output register and the ingress keeps them with
+the word through the skid and the first two stages, and routing reads those
+rather than the ports open at stage 3. A word 0 taken during the drain is therefore
 routed as to a port that is not live, and one taken before it still names e
 when it is routed during the drain, so it is linked while the egress drains
 and is dropped. Only TLPs taken before the reset are dropped, also after a
@@ -562,8 +577,12 @@ links take the spare entries. The words behind it then wait in the skid and
 the first two stages, where a word 0 is not routed yet. ``routed_o`` is the
 egress mask of the word 0 in the ingress output register, from the routing
 cycle until the buffer takes it, together with every port that was open when
-a word 0 still ahead of stage 3 was taken (one count per port), and
-``occupied_o`` covers the cycle of the link that follows. Such a TLP is
+a word 0 still ahead of stage 3 was taken (one count per port, at most four
+words). The switch ORs in ``held_o`` of the port's upsizer, so a downstream
+port can hold five such word 0s. The upsizer drops ``held_o`` in the cycle
+after the ingress takes the word, which is the first cycle the ingress count
+includes it, so the two never leave a gap. ``occupied_o`` covers the cycle of
+the link that follows. Such a TLP is
 therefore linked while the egress still drains. It is dropped, and a
 non-posted request among them is relinked for its UR as above.
 
@@ -574,8 +593,11 @@ with an entry still in a list. A routed word 0 names only ports open at its
 take, the upstream port and the source port itself, which ``tls_ingress``
 asserts at routing. A bit for the source port belongs to a completion that
 the switch builds for that port, which is linked at its last word, and the
-port's own ``port_rst`` clears that TLP from the ingress and the buffer
-input, so ``routed_o`` keeps no count for the source port.
+port's own ``port_rst`` clears that TLP from the upsizer, the ingress and
+the buffer input, so ``routed_o`` keeps no count for the source port and the
+switch masks that bit of ``held_o``. A ``port_rst`` also clears every count of
+its own ingress, so when two ports reset together the drain of each no longer
+waits for the word 0s the other had taken.
 
 A PME_Turn_Off copy routed to the port before its reset can still be linked
 while the egress drains, and the drain drops it. The switch therefore passes

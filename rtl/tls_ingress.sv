@@ -13,7 +13,7 @@ module tls_ingress
     output logic                          in_ready_o,
     input  tls_beat_t                     in_beat_i,
     input  tls_route_t    [NUM_PORTS-1:0] route_i,
-    input  logic          [NUM_PORTS-1:0] port_live_i,
+    input  logic          [NUM_PORTS-1:0] in_live_i,        // ports open when the word was taken
     output logic                          out_valid_o,
     input  logic                          out_ready_i,
     output tls_ing_word_t                 out_word_o,
@@ -134,11 +134,11 @@ module tls_ingress
   // The skid takes a word only when stage 1 cannot, so an empty skid adds no latency.
   assign src_valid = !skid_empty || in_fire;
   assign src_beat = skid_empty ? in_beat_i : skid_head.beat;
-  assign src_live = skid_empty ? port_live_i : skid_head.live;
+  assign src_live = skid_empty ? in_live_i : skid_head.live;
   assign skid_push = in_fire && !(skid_empty && s1_load);
   assign skid_pop = s1_load && !skid_empty;
   assign skid_in.beat = in_beat_i;
-  assign skid_in.live = port_live_i;
+  assign skid_in.live = in_live_i;
 
   tls_fifo #(
       .T    (skid_t),
@@ -389,9 +389,9 @@ module tls_ingress
       unrouted_q <= '0;
     end else begin
       for (int e = 0; e < NUM_PORTS; e++) begin
-        if ((in_first && port_live_i[e]) && !(route_first && s2_live_q[e])) begin
+        if ((in_first && in_live_i[e]) && !(route_first && s2_live_q[e])) begin
           unrouted_q[e] <= unrouted_q[e] + 1'b1;
-        end else if (!(in_first && port_live_i[e]) && (route_first && s2_live_q[e])) begin
+        end else if (!(in_first && in_live_i[e]) && (route_first && s2_live_q[e])) begin
           unrouted_q[e] <= unrouted_q[e] - 1'b1;
         end
       end
@@ -749,6 +749,12 @@ module tls_ingress
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       route_first |-> (unrouted_any | ~s2_live_q | SELF_OR_UP) == '1)
   else $error("tls_ingress: word 0 routed with no count left for an open port");
+
+  for (genvar e = 0; e < NUM_PORTS; e++) begin : g_unrouted_check
+    a_unrouted_count :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(unrouted_q[e]) <= PIPE_DEPTH - 1)
+    else $error("tls_ingress: more word 0s counted for port %0d than fit before stage 3", e);
+  end
 
   a_consume_upstream :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

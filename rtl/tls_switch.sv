@@ -130,14 +130,18 @@ module tls_switch
   assign edge_open[0]  = up_open;
   assign edge_credited = edge_open & fc_init_ready;
 
+  // OPEN PORTS AT THE TAKE
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] rx_live;  // per port, with rx_beat
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] upsize_held;  // [source][egress], word 0 in a width converter
+
   // RECEIVE EDGE
   // Beats as the edge takes them, for the early failure check
-  logic         [NUM_PORTS-1:0]               rx_take;
-  logic         [NUM_PORTS-1:0]               rx_sop;
-  logic         [NUM_PORTS-1:0]               rx_eop;
-  logic         [NUM_PORTS-1:0]               rx_err;
-  logic         [NUM_PORTS-1:0][UP_DWC_W-1:0] rx_dw_count;
-  tls_hdr_dw0_t [NUM_PORTS-1:0]               rx_dw0;
+  logic [NUM_PORTS-1:0] rx_take;
+  logic [NUM_PORTS-1:0] rx_sop;
+  logic [NUM_PORTS-1:0] rx_eop;
+  logic [NUM_PORTS-1:0] rx_err;
+  logic [NUM_PORTS-1:0][UP_DWC_W-1:0] rx_dw_count;
+  tls_hdr_dw0_t [NUM_PORTS-1:0] rx_dw0;
 
   // UPSTREAM PORT EDGE
   assign rx_valid[0] = up_req_i.rx_valid && edge_credited[0];
@@ -156,6 +160,8 @@ module tls_switch
   assign rx_dw_count[0] = up_req_i.rx_dw_count;
   assign rx_dw0[0] = tls_hdr_dw0_t'(up_req_i.rx_data[31:0]);
   assign upsize_busy[0] = 1'b0;
+  assign rx_live[0] = port_open;
+  assign upsize_held[0] = '0;
   assign tx_ready[0] = up_req_i.tx_ready && edge_open[0];
   assign tx_mark_sent[0] = 1'b0;  // port 0 holds back no request
   assign fc_in_valid[0] = up_req_i.fc_in_valid;
@@ -209,7 +215,9 @@ module tls_switch
     assign rx_dw_count[P] = UP_DWC_W'(dn_req_i[d].rx_dw_count);
     assign rx_dw0[P] = tls_hdr_dw0_t'(dn_req_i[d].rx_data[31:0]);
 
-    tls_xbar_upsize u_upsize (
+    tls_xbar_upsize #(
+        .NUM_PORTS(NUM_PORTS)
+    ) u_upsize (
         .clk_i        (dp_clk[P]),
         .rst_ni       (core_rst_n),
         .port_rst_i   (port_rst[P]),
@@ -220,9 +228,12 @@ module tls_switch
         .in_dw_count_i(dn_req_i[d].rx_dw_count),
         .in_err_i     (dn_req_i[d].rx_err),
         .in_data_i    (dn_req_i[d].rx_data),
+        .port_open_i  (port_open),
         .out_valid_o  (rx_valid[P]),
         .out_ready_i  (rx_ready[P]),
         .out_beat_o   (rx_beat[P]),
+        .out_open_o   (rx_live[P]),
+        .held_o       (upsize_held[P]),
         .busy_o       (upsize_busy[P])
     );
 
@@ -345,6 +356,7 @@ module tls_switch
   tls_ing_word_t [NUM_PORTS-1:0] ing_word;
   tls_desc_t [NUM_PORTS-1:0] ing_desc;
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0] ing_routed;  // [source][egress]
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] src_routed;  // [source][egress], width converter included
   /* verilator lint_off UNUSEDSIGNAL */  // only the upstream ingress issues configuration requests
   logic [NUM_PORTS-1:0] port_cfg_req_valid;
   tls_cfg_req_t [NUM_PORTS-1:0] port_cfg_req;
@@ -390,7 +402,7 @@ module tls_switch
         .in_ready_o     (rx_ready[p]),
         .in_beat_i      (rx_beat[p]),
         .route_i        (route),
-        .port_live_i    (port_open),
+        .in_live_i      (rx_live[p]),
         .out_valid_o    (ing_valid[p]),
         .out_ready_i    (ing_ready[p]),
         .out_word_o     (ing_word[p]),
@@ -408,9 +420,12 @@ module tls_switch
 
     assign rx_complete[p] = ingress_complete[p] || (rx_valid[p] && rx_beat[p].eop);
 
+    // A reset of the source port clears its own width converter, so its own bit is not held.
+    assign src_routed[p]  = ing_routed[p] | (upsize_held[p] & ~(NUM_PORTS'(1) << p));
+
     for (genvar e = 0; e < NUM_PORTS; e++) begin : g_rel
       assign rel_to_port[e] = rel_valid[e] && (rel[e].src == tls_port_t'(p));
-      assign rel_entry[e]   = rel[e].entry;
+      assign rel_entry[e] = rel[e].entry;
       assign unlink_done_by_src[p][e] = unlink_done[e][p];
     end
 
@@ -595,7 +610,7 @@ module tls_switch
       .eg_hold_i         (eg_hold),
       .eg_drain_i        (~port_live),
       .occupied_i        (occupied),
-      .routed_i          (ing_routed),
+      .routed_i          (src_routed),
       .eg_closed_o       (eg_closed),
       .cut_owed_o        (cut_owed),
       .eg_wake_o         (eg_wake),

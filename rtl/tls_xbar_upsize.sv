@@ -1,7 +1,9 @@
 // Pairs 128-bit downstream receive beats into 256-bit words.
 module tls_xbar_upsize
   import tls_pkg::*;
-(
+#(
+    parameter int unsigned NUM_PORTS = 5
+) (
     input  logic                      clk_i,          // gated datapath clock of the port
     /* verilator lint_off SYNCASYNCNET */  // assertions use the reset in disable iff
     input  logic                      rst_ni,
@@ -14,9 +16,12 @@ module tls_xbar_upsize
     input  logic      [ DN_DWC_W-1:0] in_dw_count_i,  // 1 to 4 valid dwords
     input  logic                      in_err_i,
     input  logic      [DN_DATA_W-1:0] in_data_i,
+    input  logic      [NUM_PORTS-1:0] port_open_i,
     output logic                      out_valid_o,
     input  logic                      out_ready_i,
     output tls_beat_t                 out_beat_o,
+    output logic      [NUM_PORTS-1:0] out_open_o,     // ports open when the word was completed
+    output logic      [NUM_PORTS-1:0] held_o,         // open ports of a word 0 in the output
     output logic                      busy_o          // half a word held
 );
 
@@ -28,6 +33,7 @@ module tls_xbar_upsize
   logic      [DN_DATA_W-1:0] half_data_q;
   logic                      out_valid_q;
   tls_beat_t                 out_q;
+  logic      [NUM_PORTS-1:0] out_open_q;
   logic                      take;
   logic                      complete;
   tls_beat_t                 word;
@@ -89,8 +95,20 @@ module tls_xbar_upsize
     end
   end
 
+  // The first 256 bits of a TLP count as taken when word 0 is completed here, so the open
+  // ports are recorded in that cycle and travel with the word.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_open_q <= '0;
+    end else if (complete) begin
+      out_open_q <= port_open_i;
+    end
+  end
+
   assign out_valid_o = out_valid_q;
   assign out_beat_o = out_q;
+  assign out_open_o = out_open_q;
+  assign held_o = (out_valid_q && out_q.sop) ? out_open_q : '0;
   assign busy_o = half_q || out_valid_q;
 
   // ASSERTIONS
@@ -99,7 +117,14 @@ module tls_xbar_upsize
   assert property (@(posedge clk_i) disable iff (!rst_ni || port_rst_i)
       out_valid_o && !out_ready_i |=> out_valid_o && $stable(
       out_beat_o
+  ) && $stable(
+      out_open_o
   ));
+
+  a_held_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      held_o != '0 |-> out_valid_o && out_beat_o.sop)
+  else $error("tls_xbar_upsize: open ports shown without a word 0");
 
   a_in_dw_count :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -200,6 +200,10 @@ Outside continuous integration:
   request that ends poisoned after its first word was offered releasing the
   next held request early) was found already handled by reading the RTL,
   and the ports cannot show whether the test reaches that window.
+* Take-time routing review (design review): the word 0 held in a
+  downstream port's width converter (row 1) has no top-level test yet, and
+  `reset_held_upsize` is being written for it. Rows 2 to 7 were settled in
+  the specification or the notes, and no test checks them yet.
 * An INTx change reaches the message unit two cycles after egress 0 has
   consumed the downstream message, so a change consumed in the two cycles
   before a grant counts as coming after it.
