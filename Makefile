@@ -88,16 +88,20 @@ mutants:
 # Each proof must pass, the harnesses' SVA must hold in a random Verilator run, and each
 # deliberate test bug of dv/formal/test_bugs.tsv, applied to a copy, must make its proof fail.
 FORMAL_DIR     = $(abspath $(BUILD))/formal
-FORMAL_PROOFS := order-fifo order-hold order-pass credit-rx credit-partner pm
+FORMAL_PROOFS := order-fifo order-hold order-pass order-unlink credit-rx credit-partner pm
+# Unbounded proofs by k-induction, too slow for CI
+FORMAL_LONG_PROOFS := order-prove_fifo order-prove_unlink order-prove_hold order-prove_pass
 FORMAL_BUGS   := $(shell cut -f1 dv/formal/test_bugs.tsv | tail -n +2)
 FORMAL_SIM_RTL = rtl/tls_pkg.sv rtl/lib/tls_tile_pkg.sv rtl/lib/tls_tile_read.sv \
   rtl/lib/tls_regfile_1r1w.sv rtl/lib/tls_regfile_1r1w_asap7.sv rtl/tls_order_ido.sv \
   rtl/tls_order_list.sv rtl/tls_order_source.sv rtl/tls_order.sv rtl/tls_credit_rx.sv \
   rtl/tls_credit_partner.sv rtl/tls_pm_port.sv rtl/tls_pm_ack.sv rtl/tls_pm.sv
 
-.PHONY: formal formal-sim
+.PHONY: formal formal-long formal-sim
 
 formal: $(addprefix formal-prove-,$(FORMAL_PROOFS)) formal-sim $(addprefix formal-bug-,$(FORMAL_BUGS))
+
+formal-long: $(addprefix formal-prove-,$(FORMAL_LONG_PROOFS))
 
 formal-prove-%:
 	mkdir -p $(FORMAL_DIR)

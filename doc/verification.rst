@@ -577,6 +577,7 @@ order-fifo      ``tls_order``, egress 1, sources 0 and 1,     abc bmc3    bounde
                 4 header entries each, one IDO table row
 order-hold      as above                                      abc bmc3    bounded, 6 steps
 order-pass      as above                                      abc bmc3    bounded, 6 steps
+order-unlink    as above                                      abc bmc3    bounded, 6 steps
 credit-rx       ``tls_credit_rx`` of a downstream port,       abc bmc3    bounded, 6 steps
                 credits of the default build
 credit-partner  ``tls_credit_partner``                        abc bmc3    bounded, 6 steps
@@ -585,6 +586,13 @@ pm              ``tls_pm`` with two downstream ports          abc pdr     unboun
 
 Step 0 is the reset, so a bounded proof of 6 steps covers five cycles of
 traffic.
+
+``make formal-long`` runs the ordering proofs again without a bound, by
+k-induction with ``smtbmc boolector`` (``prove_fifo``, ``prove_unlink``,
+``prove_hold`` and ``prove_pass`` in ``dv/formal/tls_fv_order.sby``, 1,800 s
+each). These tasks add strengthening invariants to the harness, which the
+induction step assumes and checks like any other assertion. The target is
+not part of continuous integration because of its run time (Run time).
 
 What the proofs show
 ~~~~~~~~~~~~~~~~~~~~
@@ -603,6 +611,24 @@ What the proofs show
   source left, unless it is a posted request, a completion with RO, a UR
   completion relinked after a port reset, or an IDO request or completion
   whose ID differs from that of every earlier posted request still queued.
+  ``order-unlink``: once the tracked entry is unlinked it is never popped
+  and never shows at any head of its source until it is linked again.
+  ``unlink_done_o`` names, one cycle after each unlink, exactly the sources
+  whose TLP was still queued here and not popped in the unlink cycle, and
+  after an unlink the list's length, head and tail equal the shadow's.
+* Ordering invariants. The unbounded tasks tie the unit to the shadow in
+  every cycle: each list's count equals the shadow entries of its source and
+  class, its head, successor and tail registers name the oldest, second and
+  youngest of them with their information, the entry before the tail is its
+  predecessor when it is marked known, every next pointer but the tail's
+  names the next entry, and the aged and aging counts never exceed the
+  count. The P linked and popped counts equal the shadow's, the IDO table
+  names the youngest posted request of its ID and its evicted stamp covers
+  the other ID, and while a posted request can still be unlinked the undo
+  record holds a table that is sound without it. For ``prove_hold`` and
+  ``prove_pass`` each entry also carries its stamp and the posted requests
+  linked before it, and the invariants bound the distance from the stamp to
+  the P popped count by the epochs the entry has seen.
 * Credit counters. The harness stands in for the rest of ``tls_credit``: a
   TLP is counted only when ``chk_ok_o`` covers it, and then ends with the RX
   error flag, is dropped or is stored until its credits return. One class,
@@ -632,7 +658,14 @@ The stimulus rules of the harnesses are:
 
 * ordering: an entry is linked to the egress at most once until it is
   popped, a relink holds until taken and never names a queued entry, and
-  only a valid and eligible head is popped;
+  only a valid and eligible head is popped. Both egress bits of a link are
+  free, so broadcasts are in. A source unlinks only the last TLP it linked,
+  at most once, in any later cycle and never in a cycle in which it links.
+  The unlink cycle may also hold a pop of the same list, a link of the other
+  source and, for source 0, a relink. An unlink of source 1 waits while a
+  relink is pending, because the relink joins that source's lists. In the
+  switch a forwarded TLP never has its own port in its mask, so egress 1
+  sees no unlink of source 1 at all;
 * credits: the port opens only with nothing held, a port reset clears what
   was in flight, returns free only stored TLPs, the partner sends one InitFC
   below half of each field after each reset and then its credits allocated,
@@ -652,7 +685,11 @@ Deliberate test bugs
 the file, its old text and its new text. ``dv/formal/test_bug.py`` applies
 each to a copy of ``rtl`` and ``dv/formal`` under the build folder, runs the
 proof and requires it to end with a counterexample to one of the row's
-assertions. They are never part of the design.
+assertions. They are never part of the design. A pop takes only a head, so
+an unlinked entry that is popped has always shown at a head first. fb23
+therefore runs the task ``unlink_pop``, which holds ``a_unlink_not_popped``
+alone. The invariants of the unbounded tasks have no test bugs of their
+own.
 
 ====  ==============  ==================================================  ==========================================
 Bug   Proof           Change                                              Fails on
@@ -667,6 +704,12 @@ fb6   credit-partner  a refund adds to the consumed header count          ``a_pa
 fb7   credit-partner  the data credits shown are one short                ``a_partner_idle``
 fb8   pm              upstream L1 waits for one downstream port only      ``a_up_l1_coordinated``
 fb9   pm              a queued TLP no longer wakes its port               ``a_exit_bound``
+fb20  order-unlink    the unlink answer ignores whether the entry was     ``a_unlink_answer``
+                      still queued
+fb21  order-unlink    an unlink leaves the tail register as it was        ``a_unlink_list``
+fb22  order-unlink    an unlink that empties a list keeps its head        ``a_unlink_not_seen``
+fb23  order-unlink    an unlink misses when its list is popped in the     ``a_unlink_not_popped``
+      (unlink_pop)    same cycle
 ====  ==============  ==================================================  ==========================================
 
 Run time

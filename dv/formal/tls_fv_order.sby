@@ -1,20 +1,36 @@
 [tasks]
-fifo
-hold
-pass
+fifo bounded
+hold bounded
+pass bounded
+unlink bounded
+unlink_pop bounded
+prove_fifo unbounded
+prove_hold unbounded
+prove_pass unbounded
+prove_unlink unbounded
 
 [options]
-timeout 300
-mode bmc
-depth 6
+bounded: mode bmc
+bounded: depth 6
+bounded: timeout 300
+unbounded: mode prove
+unbounded: depth 1
+unbounded: timeout 1800
 
 [engines]
-abc bmc3
+bounded: abc bmc3
+unbounded: smtbmc boolector
 
 [script]
 fifo: read_slang -D SYNTHESIS -D FORMAL -D FV_FIFO tls_pkg.sv tls_order_ido.sv tls_order_list.sv tls_order_source.sv tls_order.sv tls_regfile_1r1w.sv tls_regfile_1r1w_asap7.sv tls_fv_order.sv --top tls_fv_order
 hold: read_slang -D SYNTHESIS -D FORMAL -D FV_HOLD tls_pkg.sv tls_order_ido.sv tls_order_list.sv tls_order_source.sv tls_order.sv tls_regfile_1r1w.sv tls_regfile_1r1w_asap7.sv tls_fv_order.sv --top tls_fv_order
 pass: read_slang -D SYNTHESIS -D FORMAL -D FV_PASS tls_pkg.sv tls_order_ido.sv tls_order_list.sv tls_order_source.sv tls_order.sv tls_regfile_1r1w.sv tls_regfile_1r1w_asap7.sv tls_fv_order.sv --top tls_fv_order
+unlink: read_slang -D SYNTHESIS -D FORMAL -D FV_UNLINK -D FV_UNLINK_POP tls_pkg.sv tls_order_ido.sv tls_order_list.sv tls_order_source.sv tls_order.sv tls_regfile_1r1w.sv tls_regfile_1r1w_asap7.sv tls_fv_order.sv --top tls_fv_order
+unlink_pop: read_slang -D SYNTHESIS -D FORMAL -D FV_UNLINK_POP tls_pkg.sv tls_order_ido.sv tls_order_list.sv tls_order_source.sv tls_order.sv tls_regfile_1r1w.sv tls_regfile_1r1w_asap7.sv tls_fv_order.sv --top tls_fv_order
+prove_fifo: read_slang -D SYNTHESIS -D FORMAL -D FV_FIFO -D FV_INVARIANTS tls_pkg.sv tls_order_ido.sv tls_order_list.sv tls_order_source.sv tls_order.sv tls_regfile_1r1w.sv tls_regfile_1r1w_asap7.sv tls_fv_order.sv --top tls_fv_order
+prove_hold: read_slang -D SYNTHESIS -D FORMAL -D FV_HOLD -D FV_INVARIANTS -D FV_STAMP_INVARIANTS tls_pkg.sv tls_order_ido.sv tls_order_list.sv tls_order_source.sv tls_order.sv tls_regfile_1r1w.sv tls_regfile_1r1w_asap7.sv tls_fv_order.sv --top tls_fv_order
+prove_pass: read_slang -D SYNTHESIS -D FORMAL -D FV_PASS -D FV_INVARIANTS -D FV_STAMP_INVARIANTS tls_pkg.sv tls_order_ido.sv tls_order_list.sv tls_order_source.sv tls_order.sv tls_regfile_1r1w.sv tls_regfile_1r1w_asap7.sv tls_fv_order.sv --top tls_fv_order
+prove_unlink: read_slang -D SYNTHESIS -D FORMAL -D FV_UNLINK -D FV_UNLINK_POP -D FV_INVARIANTS tls_pkg.sv tls_order_ido.sv tls_order_list.sv tls_order_source.sv tls_order.sv tls_regfile_1r1w.sv tls_regfile_1r1w_asap7.sv tls_fv_order.sv --top tls_fv_order
 prep -top tls_fv_order
 async2sync
 

@@ -49,9 +49,11 @@ module tls_fv_random;
       .link_entry_i  (order_raw[5:2]),
       .link_cls_i    (order_raw[9:6]),
       .link_here_i   (order_raw[11:10] | {2{bias[4]}}),
+      .link_other_i  (order_raw[27:26]),
       .link_ro_i     (order_raw[13:12]),
       .link_ido_i    (order_raw[15:14]),
       .link_id_i     (order_raw[17:16]),
+      .unlink_try_i  (order_raw[29:28] & {2{bias[2:0] == '0}}),
       .relink_try_i  (order_raw[18] && bias[7:5] == '0),
       .relink_entry_i(order_raw[23:22]),
       .pop_try_i     (order_raw[19] && bias[11:8] < 4'd7),
@@ -133,6 +135,10 @@ module tls_fv_random;
   // Each property's condition must come up, or the run proves nothing.
   int unsigned seen_track_pop;
   int unsigned seen_track_waited;
+  int unsigned seen_track_unlinked;
+  int unsigned seen_unlink_kept;
+  int unsigned seen_unlink_missed;
+  int unsigned seen_unlink_popped;
   int unsigned seen_rx_idle;
   int unsigned seen_partner_idle;
   int unsigned seen_up_l1;
@@ -142,6 +148,15 @@ module tls_fv_random;
     if (rst_n) begin
       seen_track_pop <= seen_track_pop + 32'(u_order.track_pop);
       seen_track_waited <= seen_track_waited + 32'(u_order.t_at_head && !u_order.t_posted_left);
+      seen_track_unlinked <= seen_track_unlinked + 32'(u_order.track_unlink);
+      seen_unlink_kept <= seen_unlink_kept + 32'(u_order.unlinked_q[0] &&
+          (u_order.mate_count[0][u_order.unlinked_cls_q[0]] != '0)) + 32'(u_order.unlinked_q[1] &&
+          (u_order.mate_count[1][u_order.unlinked_cls_q[1]] != '0));
+      seen_unlink_missed <= seen_unlink_missed +
+          32'((u_order.unlink_valid & u_order.open_here_q & ~u_order.unlink_held) != '0);
+      seen_unlink_popped <= seen_unlink_popped + 32'(u_order.pop_valid &&
+          u_order.unlink_held[u_order.pop_src_i] &&
+          (u_order.open_cls_q[u_order.pop_src_i] == u_order.pop_cls_i));
       seen_rx_idle <= seen_rx_idle + 32'(u_credit.rx_idle && !u_credit.fc_pending);
       seen_partner_idle <= seen_partner_idle + 32'(u_credit.partner_idle && (u_credit.freed_hdr_q != '0));
       seen_up_l1 <= seen_up_l1 + 32'(u_pm.up_l1_rise);
@@ -161,6 +176,10 @@ module tls_fv_random;
     cycle = 0;
     seen_track_pop = 0;
     seen_track_waited = 0;
+    seen_track_unlinked = 0;
+    seen_unlink_kept = 0;
+    seen_unlink_missed = 0;
+    seen_unlink_popped = 0;
     seen_rx_idle = 0;
     seen_partner_idle = 0;
     seen_up_l1 = 0;
@@ -185,12 +204,17 @@ module tls_fv_random;
     end
     require(seen_track_pop, "tracked entry popped");
     require(seen_track_waited, "tracked entry at its head behind a posted request");
+    require(seen_track_unlinked, "tracked entry unlinked");
+    require(seen_unlink_kept, "unlink that leaves its list holding entries");
+    require(seen_unlink_missed, "unlink of an entry no longer queued");
+    require(seen_unlink_popped, "unlink and pop of the same list in one cycle");
     require(seen_rx_idle, "receive side idle with every update delivered");
     require(seen_partner_idle, "partner credits idle after a free");
     require(seen_up_l1, "upstream L1 requested");
     require(seen_exit_due, "port in a low state holding work");
-    $display("%0d cycles, reached %0d %0d %0d %0d %0d %0d", cycle, seen_track_pop,
-             seen_track_waited, seen_rx_idle, seen_partner_idle, seen_up_l1, seen_exit_due);
+    $display("%0d cycles, reached %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", cycle, seen_track_pop,
+             seen_track_waited, seen_track_unlinked, seen_unlink_kept, seen_unlink_missed,
+             seen_unlink_popped, seen_rx_idle, seen_partner_idle, seen_up_l1, seen_exit_due);
     $display("TEST PASSED");
     $finish;
   end
