@@ -560,8 +560,10 @@ registered shadow state. The same properties are written again as concurrent
 SVA in implication form under ``ifndef FORMAL``, and ``tls_fv_random`` runs
 the three harnesses in Verilator with random inputs and assertions on for
 20,000 cycles, with a reset every 5,000. The run fails if a property's
-condition never comes up: the tracked entry popped and waiting at its head
-behind a posted request, both credit sides idle, an upstream L1 request and
+condition never comes up: the tracked entry popped, waiting at its head
+behind a posted request and unlinked, an unlink that leaves entries in its
+list, one that finds its entry gone, one in the cycle of a pop of its list,
+both credit sides idle, an upstream L1 request and
 a sleeping port that holds work. The RTL is read with ``read_slang``
 and ``-D SYNTHESIS -D FORMAL``, so its own concurrent assertions take part in
 the simulation only.
@@ -588,11 +590,23 @@ Step 0 is the reset, so a bounded proof of 6 steps covers five cycles of
 traffic.
 
 ``make formal-long`` runs the ordering proofs again without a bound, by
-k-induction with ``smtbmc boolector`` (``prove_fifo``, ``prove_unlink``,
-``prove_hold`` and ``prove_pass`` in ``dv/formal/tls_fv_order.sby``, 1,800 s
-each). These tasks add strengthening invariants to the harness, which the
+k-induction of depth 1 with ``smtbmc boolector`` and a time-out of 1,800 s
+each. These tasks add strengthening invariants to the harness, which the
 induction step assumes and checks like any other assertion. The target is
-not part of continuous integration because of its run time (Run time).
+not part of continuous integration because of its run time.
+
+==============  ===========================  ==================================
+Proof           Properties                   Result
+==============  ===========================  ==================================
+prove_fifo      as order-fifo                proved, 337 s
+prove_unlink    as order-unlink              proved, 311 s
+prove_hold      as order-hold                undecided, time-out at 1,800 s
+prove_pass      as order-pass                undecided, stopped after 1,477 s
+==============  ===========================  ==================================
+
+The times were taken on the shared 8-core machine at a load average of 17 to
+27. ``order-hold`` and ``order-pass`` therefore stay bounded, which is a
+miss (What the proofs leave out).
 
 What the proofs show
 ~~~~~~~~~~~~~~~~~~~~
@@ -718,42 +732,60 @@ Run time
 ``make formal JOBS=2``, pinned to two cores with ``taskset`` on the shared
 8-core machine while other work kept its load average near 20, took 126 s
 from a clean build folder. A run with two jobs and no pinning took 127 s.
+The ordering rows and fb20 to fb23 were measured again once the harness
+drove the unlink, one at a time at a load average near 17.
 
 ==============================  ==================================
 Step                            Time (s)
 ==============================  ==================================
-order-fifo                      24
-order-hold                      10
-order-pass                      8
+order-fifo                      14, with the unlink in
+order-hold                      7, with the unlink in
+order-pass                      6, with the unlink in
+order-unlink                    9
 credit-rx                       10
 credit-partner                  11
 pm                              8
 Verilator build and run         35, measured alone without pinning
 nine deliberate test bugs       4 to 10 each
+fb20 to fb23                    9 to 11 each
 whole ``make formal``           126
 ==============================  ==================================
 
 What the proofs leave out
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The ordering and credit proofs are bounded, which misses the requirement of
-unbounded proofs. Five cycles of traffic link at most five entries per
-source, so the epochs of the posted stamps (every eight posted pops at four
-entries), their wrap and the aging of waiting entries are never reached,
-and no credit counter comes near the end of its field. None of these runs decided: ``abc pdr`` on the whole ordering
-harness for 7 minutes at four entries and 14 minutes at three, on the whole
-credit harness for 8 minutes, on its receive task alone for 11 minutes, on
-the ``order-pass`` and ``credit-partner`` tasks alone for 8 minutes each,
-and k-induction with ``smtbmc`` (yices and bitwuzla) on the credit harness
-with its invariants, whose induction step had not returned after 5 minutes.
-A seventh step costs over a minute for the ordering and credit tasks alike.
-The unit testbench of the ordering queues and the top-level regression cover
-the deeper cases in simulation.
+The credit proofs, ``order-hold`` and ``order-pass`` are bounded, which
+misses the requirement of unbounded proofs. The ordering lists and the
+unlink are proved without a bound by ``make formal-long``. Five cycles of
+traffic link at most five entries per source, so the bounded proofs never
+reach the epochs of the posted stamps (every eight posted pops at four
+entries), their wrap or the aging of waiting entries, and no credit counter
+comes near the end of its field. A bounded proof deep enough to fill every
+entry of both sources, unlink or relink one and drain them needs at least
+12 steps. That depth is also missed: with the unlink in, the seventh step
+of ``order-hold`` took 212 s and the eighth had not returned after 7
+minutes. These runs did not decide either:
+
+* ``abc pdr`` on the whole ordering harness for 7 minutes at four entries
+  and 14 minutes at three, and on the ``order-pass`` task for 8 minutes,
+  all before the unlink was driven;
+* k-induction of ``order-hold`` with the invariants, with yices stopped
+  after 12 minutes and with boolector timed out at 30 minutes, and of
+  ``order-pass`` with boolector, stopped after 25 minutes;
+* ``abc pdr`` on the whole credit harness for 8 minutes, on its receive task
+  alone for 11 minutes and on the ``credit-partner`` task for 8 minutes, and
+  k-induction with ``smtbmc`` (yices and bitwuzla) on the credit harness
+  with its invariants, whose induction step had not returned after 5
+  minutes.
+
+The stamp invariants held in a bounded run of 6 steps, but without a
+decided induction they are not proved. The unit testbench of the ordering queues and the top-level
+regression cover the deeper cases in simulation.
 
 The proofs also leave out:
 
-* more than two sources, broadcast masks and the IDO table with more than
-  one row;
+* more than two sources, more than two egresses in a mask and the IDO
+  table with more than one row;
 * ``tls_credit_track``, the allocation and free of entries and the glue in
   ``tls_credit`` that decides which TLPs are counted, dropped or stored;
   the harness stands in for them;

@@ -938,10 +938,9 @@ module tls_fv_order
         if (rst_ni && (mate_count[s][c] != '0)) begin
           i_head_stamp :
           assert ((head_fenced == fenced_q[s][head]) && (head_stamp == stamp_q[s][head]));
-          i_head_ready : assert (ready || (head_ahead != '0));
-          i_ready_fence :
-          assert (!ready || !fenced_q[s][head] || (head_wait_left == '0) ||
-              (head_wait_left > SEQ_W'(head_ahead)));
+          i_head_ready :
+          assert (ready == (!fenced_q[s][head] || (head_wait_left == '0) ||
+              (head_wait_left > SEQ_W'(head_ahead))));
         end
         if (rst_ni && (mate_count[s][c] > AHEAD_W'(1))) begin
           i_second_stamp :
