@@ -592,21 +592,28 @@ traffic.
 ``make formal-long`` runs the ordering proofs again without a bound, by
 k-induction of depth 1 with ``smtbmc boolector`` and a time-out of 1,800 s
 each. These tasks add strengthening invariants to the harness, which the
-induction step assumes and checks like any other assertion. The target is
-not part of continuous integration because of its run time.
+induction step assumes and checks like any other assertion. ``prove_hold``
+and ``prove_pass`` take the list invariants (named ``i_``) as assumptions,
+because ``prove_fifo`` and ``prove_unlink`` prove them under the same
+stimulus, and assert the stamp invariants (named ``s_``). The target is not
+part of continuous integration because of its run time.
 
 ==============  ===========================  ==================================
 Proof           Properties                   Result
 ==============  ===========================  ==================================
 prove_fifo      as order-fifo                proved, 337 s
 prove_unlink    as order-unlink              proved, 311 s
-prove_hold      as order-hold                undecided, time-out at 1,800 s
-prove_pass      as order-pass                undecided, stopped after 1,477 s
+prove_hold      as order-hold                proved, 1,328 s
+prove_pass      as order-pass                undecided after 1,477 s, run
+                                             before the last two changes
 ==============  ===========================  ==================================
 
 The times were taken on the shared 8-core machine at a load average of 17 to
-27. ``order-hold`` and ``order-pass`` therefore stay bounded, which is a
-miss (What the proofs leave out).
+27. The last two changes to ``prove_hold`` and ``prove_pass`` were the exact
+eligibility invariant of the head and the assumed list invariants, which
+made ``prove_hold`` close. ``prove_pass`` has not been decided with them,
+so ``order-pass`` stays bounded, which is a miss (What the proofs leave
+out).
 
 What the proofs show
 ~~~~~~~~~~~~~~~~~~~~
@@ -742,6 +749,7 @@ order-fifo                      14, with the unlink in
 order-hold                      7, with the unlink in
 order-pass                      6, with the unlink in
 order-unlink                    9
+whole ``make formal JOBS=2``    113, with the unlink in, unpinned
 credit-rx                       10
 credit-partner                  11
 pm                              8
@@ -754,32 +762,35 @@ whole ``make formal``           126
 What the proofs leave out
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The credit proofs, ``order-hold`` and ``order-pass`` are bounded, which
-misses the requirement of unbounded proofs. The ordering lists and the
-unlink are proved without a bound by ``make formal-long``. Five cycles of
+The credit proofs and ``order-pass`` are bounded, which misses the
+requirement of unbounded proofs. The ordering lists, the unlink and
+``order-hold`` are proved without a bound by ``make formal-long``. Five cycles of
 traffic link at most five entries per source, so the bounded proofs never
 reach the epochs of the posted stamps (every eight posted pops at four
 entries), their wrap or the aging of waiting entries, and no credit counter
 comes near the end of its field. A bounded proof deep enough to fill every
 entry of both sources, unlink or relink one and drain them needs at least
-12 steps. That depth is also missed: with the unlink in, the seventh step
-of ``order-hold`` took 212 s and the eighth had not returned after 7
-minutes. These runs did not decide either:
+12 steps. That depth is also missed for ``order-pass``: with the unlink
+in, the seventh step of ``order-hold`` took 212 s and the eighth had not
+returned after 7 minutes, and ``order-pass`` is no smaller. These runs did
+not decide:
 
 * ``abc pdr`` on the whole ordering harness for 7 minutes at four entries
   and 14 minutes at three, and on the ``order-pass`` task for 8 minutes,
   all before the unlink was driven;
-* k-induction of ``order-hold`` with the invariants, with yices stopped
-  after 12 minutes and with boolector timed out at 30 minutes, and of
-  ``order-pass`` with boolector, stopped after 25 minutes;
+* k-induction of ``order-hold`` with every invariant asserted, with yices
+  stopped after 12 minutes, with boolector for 30 minutes and, after the
+  eligibility invariant of the head was made exact, with yices for 29
+  minutes, and of ``order-pass`` with every invariant asserted and
+  boolector, stopped after 25 minutes;
 * ``abc pdr`` on the whole credit harness for 8 minutes, on its receive task
   alone for 11 minutes and on the ``credit-partner`` task for 8 minutes, and
   k-induction with ``smtbmc`` (yices and bitwuzla) on the credit harness
   with its invariants, whose induction step had not returned after 5
   minutes.
 
-The stamp invariants held in a bounded run of 6 steps, but without a
-decided induction they are not proved. The unit testbench of the ordering queues and the top-level
+The stamp invariants are proved by ``prove_hold``. ``order-pass`` needs the
+same invariants and its own induction step, which has not returned. The unit testbench of the ordering queues and the top-level
 regression cover the deeper cases in simulation.
 
 The proofs also leave out:

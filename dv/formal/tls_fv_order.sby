@@ -5,8 +5,8 @@ pass bounded
 unlink bounded
 unlink_pop bounded
 prove_fifo unbounded
-prove_hold unbounded
-prove_pass unbounded
+prove_hold unbounded stamps
+prove_pass unbounded stamps
 prove_unlink unbounded
 
 [options]
@@ -32,6 +32,7 @@ prove_hold: read_slang -D SYNTHESIS -D FORMAL -D FV_HOLD -D FV_INVARIANTS -D FV_
 prove_pass: read_slang -D SYNTHESIS -D FORMAL -D FV_PASS -D FV_INVARIANTS -D FV_STAMP_INVARIANTS tls_pkg.sv tls_order_ido.sv tls_order_list.sv tls_order_source.sv tls_order.sv tls_regfile_1r1w.sv tls_regfile_1r1w_asap7.sv tls_fv_order.sv --top tls_fv_order
 prove_unlink: read_slang -D SYNTHESIS -D FORMAL -D FV_UNLINK -D FV_UNLINK_POP -D FV_INVARIANTS tls_pkg.sv tls_order_ido.sv tls_order_list.sv tls_order_source.sv tls_order.sv tls_regfile_1r1w.sv tls_regfile_1r1w_asap7.sv tls_fv_order.sv --top tls_fv_order
 prep -top tls_fv_order
+stamps: chformal -assert2assume n:*i_*
 async2sync
 
 [files]

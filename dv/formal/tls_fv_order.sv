@@ -55,8 +55,8 @@ module tls_fv_order
   // STIMULUS
   // Raw inputs are masked by the handshake rules: a buffer entry is linked here at most once
   // until it is popped, a relink holds until taken, and only an eligible head is popped.
-  // A failed TLP is unlinked only while it is the last thing its source linked here, and never
-  // in the cycle of a link of its source.
+  // A failed TLP is unlinked at most once, only while it is the last TLP its source linked, and
+  // never in the cycle of a link of its source.
   logic [NUM_SRC-1:0] link_valid;
   tls_link_t [NUM_SRC-1:0] link;
   logic [NUM_SRC-1:0] unlink_valid;
@@ -493,6 +493,8 @@ module tls_fv_order
   assign check = rst_ni && track_started_q;
 
   // INVARIANTS
+  // The stamp proofs take the i_ invariants as assumptions, since the list proofs prove them
+  // with the same stimulus.
   localparam int unsigned INFO_W = $bits(tls_qinfo_t);
   localparam int unsigned NODE_W = IDX_W + INFO_W + 1 + SEQ_W;
 
@@ -732,7 +734,7 @@ module tls_fv_order
 
   always_comb begin
     if (check && t_queued_q) begin
-      i_track_before : assert (t_posted_q == before_q[track_src_q][track_entry_q]);
+      s_track_before : assert (t_posted_q == before_q[track_src_q][track_entry_q]);
     end
   end
 
@@ -835,19 +837,19 @@ module tls_fv_order
 
     always_comb begin
       if (rst_ni) begin
-        i_ido_table :
+        s_ido_table :
         assert (table_sound(
             row_valid, row_live, row_id, row_stamp, evicted_live, evicted_stamp, posted_set, posted
         ));
-        i_ido_rank : assert (u_order.g_source[s].u_source.u_ido.rank_q[0] == '0);
+        s_ido_rank : assert (u_order.g_source[s].u_source.u_ido.rank_q[0] == '0);
         if (unlink_posted_open) begin
-          i_undo_known : assert (undo_known);
-          i_undo_target : assert (u_order.g_source[s].u_source.u_ido.undo_target_q == 1'b1);
-          i_undo_rank : assert (u_order.g_source[s].u_source.u_ido.undo_rank_q == '0);
-          i_undo_row :
+          s_undo_known : assert (undo_known);
+          s_undo_target : assert (u_order.g_source[s].u_source.u_ido.undo_target_q == 1'b1);
+          s_undo_rank : assert (u_order.g_source[s].u_source.u_ido.undo_rank_q == '0);
+          s_undo_row :
           assert (row_valid && row_live && (row_id == tls_id_t'(open_id_q[s])) &&
               (row_stamp == popped + SEQ_W'(posted)));
-          i_undo_sound :
+          s_undo_sound :
           assert (table_sound(
               undo_valid,
               undo_live,
@@ -858,7 +860,7 @@ module tls_fv_order
               posted_kept,
               posted - 1'b1
           ));
-          i_undo_evicted :
+          s_undo_evicted :
           assert (!undo_evict || ((evicted_live == undo_live) && (evicted_stamp == undo_stamp)));
         end
       end
@@ -884,29 +886,29 @@ module tls_fv_order
 
       always_comb begin
         if (rst_ni && queued_q[s][e]) begin
-          i_before_posted : assert ((before_q[s][e] & ~mates[s][CLS_P]) == '0);
-          i_before_open :
+          s_before_posted : assert ((before_q[s][e] & ~mates[s][CLS_P]) == '0);
+          s_before_open :
           assert (!(open_q[s] && open_here_q[s]) || !before_q[s][e][open_entry_q[s]]);
         end
         if (rst_ni && ordered) begin
-          i_aged_clear : assert ((epochs != 2'd2) || (ahead == '0));
-          i_aging_bound :
+          s_aged_clear : assert ((epochs != 2'd2) || (ahead == '0));
+          s_aging_bound :
           assert ((epochs != 2'd1) || (ahead == '0) || (32'(ahead) + 32'(low) <= ENTRIES - 1));
-          i_fence :
+          s_fence :
           assert (!fenced_q[s][e] || (epochs == 2'd2) || fence_open ||
               (waited <= SEQ_W'({epochs[0], low})));
-          i_unfenced : assert (fenced_q[s][e] || exempt || ido_q[s][e]);
+          s_unfenced : assert (fenced_q[s][e] || exempt || ido_q[s][e]);
         end
       end
 
       for (genvar f = 0; f < ENTRIES; f++) begin : g_cover
         always_comb begin
           if (rst_ni && ordered && queued_q[s][f] && (cls_q[s][f] == CLS_P)) begin
-            i_before_prefix : assert (before_q[s][e][f] == (AHEAD_W'(pos_q[s][f]) < ahead));
+            s_before_prefix : assert (before_q[s][e][f] == (AHEAD_W'(pos_q[s][f]) < ahead));
           end
           if (rst_ni && ordered && !exempt && before_q[s][e][f] &&
               (!ido_q[s][e] || (id_q[s][f] == id_q[s][e]))) begin
-            i_fence_cover :
+            s_fence_cover :
             assert (fenced_q[s][e] && fence_open && (SEQ_W'(pos_q[s][f]) < wait_left));
           end
         end
@@ -936,14 +938,14 @@ module tls_fv_order
 
       always_comb begin
         if (rst_ni && (mate_count[s][c] != '0)) begin
-          i_head_stamp :
+          s_head_stamp :
           assert ((head_fenced == fenced_q[s][head]) && (head_stamp == stamp_q[s][head]));
-          i_head_ready :
+          s_head_ready :
           assert (ready == (!fenced_q[s][head] || (head_wait_left == '0) ||
               (head_wait_left > SEQ_W'(head_ahead))));
         end
         if (rst_ni && (mate_count[s][c] > AHEAD_W'(1))) begin
-          i_second_stamp :
+          s_second_stamp :
           assert ((second_fenced == fenced_q[s][second]) && (second_stamp == stamp_q[s][second]));
         end
       end
@@ -958,7 +960,7 @@ module tls_fv_order
 
         always_comb begin
           if (rst_ni && (mate_count[s][c] > AHEAD_W'(p + 1))) begin
-            i_next_stamp :
+            s_next_stamp :
             assert ((word[SEQ_W] == fenced_q[s][to]) && (word[SEQ_W-1:0] == stamp_q[s][to]));
           end
         end
