@@ -770,10 +770,9 @@ reach the epochs of the posted stamps (every eight posted pops at four
 entries), their wrap or the aging of waiting entries, and no credit counter
 comes near the end of its field. A bounded proof deep enough to fill every
 entry of both sources, unlink or relink one and drain them needs at least
-12 steps. That depth is also missed for ``order-pass``: with the unlink
-in, the seventh step of ``order-hold`` took 212 s and the eighth had not
-returned after 7 minutes, and ``order-pass`` is no smaller. These runs did
-not decide:
+12 steps. That depth is also missed for ``order-pass``. We measured it on
+``order-hold`` with the unlink in, whose seventh step took 212 s while the
+eighth had not returned after 7 minutes. These runs did not decide:
 
 * ``abc pdr`` on the whole ordering harness for 7 minutes at four entries
   and 14 minutes at three, and on the ``order-pass`` task for 8 minutes,
