@@ -84,7 +84,7 @@ mutants:
 	$(PYTHON) scripts/mutants.py run --units $(MUTANT_UNITS) --out $(abspath $(BUILD))/mutants \
 	  --cache $(CACHE) --jobs $(JOBS)
 
-# PROOFS, outside CI
+# PROOFS
 # Each proof must pass, the harnesses' SVA must hold in a random Verilator run, and each
 # deliberate test bug of dv/formal/test_bugs.tsv, applied to a copy, must make its proof fail.
 FORMAL_DIR     = $(abspath $(BUILD))/formal
