@@ -654,7 +654,7 @@ Model section).
 Proofs
 ------
 
-``make formal`` runs SymbiYosys on three harnesses in ``dv/formal``, outside
+``make formal`` runs SymbiYosys on three harnesses in ``dv/formal``, in
 continuous integration. Each harness instantiates one unit at its ports at a
 small size, drives it from free inputs that are masked by the handshake rules
 of its interface, and states its properties as immediate assertions on
@@ -662,10 +662,12 @@ registered shadow state. The same properties are written again as concurrent
 SVA in implication form under ``ifndef FORMAL``, and ``tls_fv_random`` runs
 the three harnesses in Verilator with random inputs and assertions on for
 20,000 cycles, with a reset every 5,000. The run fails if a property's
-condition never comes up: the tracked entry popped and waiting at its head
-behind a posted request, both credit sides idle, the ten credit cases listed
-under the credit counters below, an upstream L1 request and a sleeping port
-that holds work. The RTL is read with ``read_slang``
+condition never comes up: the tracked entry popped, waiting at its head
+behind a posted request and unlinked, an unlink that leaves entries in its
+list, one that finds its entry gone, one in the cycle of a pop of its list,
+both credit sides idle, the ten credit cases listed under the credit
+counters below, an upstream L1 request and a sleeping port that holds work.
+The RTL is read with ``read_slang``
 and ``-D SYNTHESIS -D FORMAL``, so its own concurrent assertions take part in
 the simulation only.
 
@@ -680,6 +682,7 @@ order-fifo      ``tls_order``, egress 1, sources 0 and 1,     abc bmc3    bounde
                 4 header entries each, one IDO table row
 order-hold      as above                                      abc bmc3    bounded, 6 steps
 order-pass      as above                                      abc bmc3    bounded, 6 steps
+order-unlink    as above                                      abc bmc3    bounded, 6 steps
 credit-rx       ``tls_credit_rx`` of a downstream port,       smtbmc      unbounded (k-induction)
                 credits of the default build                  bitwuzla
 credit-rxbound  as above                                      smtbmc      unbounded (k-induction)
@@ -690,6 +693,32 @@ pm              ``tls_pm`` with two downstream ports          abc pdr     unboun
 
 Step 0 is the reset, so a bounded proof of 6 steps covers five cycles of
 traffic.
+
+``make formal-long`` runs the ordering proofs again without a bound, by
+k-induction of depth 1 with ``smtbmc boolector`` and a time-out of 1,800 s
+each. These tasks add strengthening invariants to the harness, which the
+induction step assumes and checks like any other assertion. ``prove_hold``
+and ``prove_pass`` take the list invariants (named ``i_``) as assumptions,
+because ``prove_fifo`` and ``prove_unlink`` prove them under the same
+stimulus, and assert the stamp invariants (named ``s_``). The target is not
+part of continuous integration because of its run time.
+
+==============  ===========================  ==================================
+Proof           Properties                   Result
+==============  ===========================  ==================================
+prove_fifo      as order-fifo                proved, 337 s
+prove_unlink    as order-unlink              proved, 311 s
+prove_hold      as order-hold                proved, 1,328 s
+prove_pass      as order-pass                undecided after 1,477 s, run
+                                             before the last two changes
+==============  ===========================  ==================================
+
+The times were taken on the shared 8-core machine at a load average of 17 to
+27. The last two changes to ``prove_hold`` and ``prove_pass`` were the exact
+eligibility invariant of the head and the assumed list invariants, which
+made ``prove_hold`` close. ``prove_pass`` has not been decided with them,
+so ``order-pass`` stays bounded, which is a miss (What the proofs leave
+out).
 
 What the proofs show
 ~~~~~~~~~~~~~~~~~~~~
@@ -708,6 +737,24 @@ What the proofs show
   source left, unless it is a posted request, a completion with RO, a UR
   completion relinked after a port reset, or an IDO request or completion
   whose ID differs from that of every earlier posted request still queued.
+  ``order-unlink``: once the tracked entry is unlinked it is never popped
+  and never shows at any head of its source until it is linked again.
+  ``unlink_done_o`` names, one cycle after each unlink, exactly the sources
+  whose TLP was still queued here and not popped in the unlink cycle, and
+  after an unlink the list's length, head and tail equal the shadow's.
+* Ordering invariants. The unbounded tasks tie the unit to the shadow in
+  every cycle: each list's count equals the shadow entries of its source and
+  class, its head, successor and tail registers name the oldest, second and
+  youngest of them with their information, the entry before the tail is its
+  predecessor when it is marked known, every next pointer but the tail's
+  names the next entry, and the aged and aging counts never exceed the
+  count. The P linked and popped counts equal the shadow's, the IDO table
+  names the youngest posted request of its ID and its evicted stamp covers
+  the other ID, and while a posted request can still be unlinked the undo
+  record holds a table that is sound without it. For ``prove_hold`` and
+  ``prove_pass`` each entry also carries its stamp and the posted requests
+  linked before it, and the invariants bound the distance from the stamp to
+  the P popped count by the epochs the entry has seen.
 * Credit counters. The harness stands in for the rest of ``tls_credit``: a
   TLP is counted only when ``chk_ok_o`` covers it, and then ends with the RX
   error flag, is dropped or is stored until its credits return. One class,
@@ -771,7 +818,14 @@ The stimulus rules of the harnesses are:
 
 * ordering: an entry is linked to the egress at most once until it is
   popped, a relink holds until taken and never names a queued entry, and
-  only a valid and eligible head is popped;
+  only a valid and eligible head is popped. Both egress bits of a link are
+  free, so broadcasts are in. A source unlinks only the last TLP it linked,
+  at most once, in any later cycle and never in a cycle in which it links.
+  The unlink cycle may also hold a pop of the same list, a link of the other
+  source and, for source 0, a relink. An unlink of source 1 waits while a
+  relink is pending, because the relink joins that source's lists. In the
+  switch a forwarded TLP never has its own port in its mask, so egress 1
+  sees no unlink of source 1 at all;
 * credits: the port opens only with nothing held, a port reset clears what
   was in flight, returns free only stored TLPs, the partner sends one InitFC
   below half of each field after each reset and then its credits allocated,
@@ -791,7 +845,11 @@ Deliberate test bugs
 the file, its old text and its new text. ``dv/formal/test_bug.py`` applies
 each to a copy of ``rtl`` and ``dv/formal`` under the build folder, runs the
 proof and requires it to end with a counterexample to one of the row's
-assertions. They are never part of the design.
+assertions. They are never part of the design. A pop takes only a head, so
+an unlinked entry that is popped has always shown at a head first. fb23
+therefore runs the task ``unlink_pop``, which holds ``a_unlink_not_popped``
+alone. The invariants of the unbounded tasks have no test bugs of their
+own.
 
 ====  ==============  ==================================================  ==========================================
 Bug   Proof           Change                                              Fails on
@@ -810,6 +868,12 @@ fb6   credit-partner  a refund adds to the consumed header count          ``a_pa
 fb7   credit-partner  the data credits shown are one short                ``a_partner_data_sum``, ``a_partner_idle``
 fb8   pm              upstream L1 waits for one downstream port only      ``a_up_l1_coordinated``
 fb9   pm              a queued TLP no longer wakes its port               ``a_exit_bound``
+fb20  order-unlink    the unlink answer ignores whether the entry was     ``a_unlink_answer``
+                      still queued
+fb21  order-unlink    an unlink leaves the tail register as it was        ``a_unlink_list``
+fb22  order-unlink    an unlink that empties a list keeps its head        ``a_unlink_not_seen``
+fb23  order-unlink    an unlink misses when its list is popped in the     ``a_unlink_not_popped``
+      (unlink_pop)    same cycle
 fb40  credit-rx       a takeback leaves the header count                  ``a_rx_hdr_sum``
 fb41  credit-rx       a takeback subtracts the data of the TLP being      ``a_rx_data_sum``
                       counted
@@ -832,20 +896,23 @@ Run time
 from a clean build folder. A run with two jobs and no pinning took 127 s.
 The credit rows were measured again after the credit harness changed, each
 task alone with ``make formal-prove-credit-rx`` and the like at a load
-average near 20, and the whole target was not run again then.
+average near 20. The ordering rows and fb20 to fb23 were measured again once
+the harness drove the unlink, one at a time at a load average near 17.
 
 ==============================  ==================================
 Step                            Time (s)
 ==============================  ==================================
-order-fifo                      24
-order-hold                      10
-order-pass                      8
+order-fifo                      14, with the unlink in
+order-hold                      7, with the unlink in
+order-pass                      6, with the unlink in
+order-unlink                    9
 credit-rx                       45, and 182 under a heavier load
 credit-rxbound                  33, and 134 under a heavier load
 credit-partner                  6
 pm                              8
 Verilator build and run         35, measured alone without pinning
 nine deliberate test bugs       4 to 10 each
+fb20 to fb23                    9 to 11 each
 13 credit test bugs             3 to 8 each, measured again
 whole ``make formal``           126
 ==============================  ==================================
@@ -853,19 +920,34 @@ whole ``make formal``           126
 What the proofs leave out
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The ordering proofs and ``credit-partner`` are bounded, which misses the
-requirement of unbounded proofs. Five cycles of traffic link at most five entries per
-source, so the epochs of the posted stamps (every eight posted pops at four
-entries), their wrap and the aging of waiting entries are never reached,
-and no partner credit counter comes near the end of its field. None of these runs decided: ``abc pdr`` on the whole ordering
-harness for 7 minutes at four entries and 14 minutes at three, on the whole
-credit harness for 8 minutes, on its receive task alone for 11 minutes, on
-the ``order-pass`` and ``credit-partner`` tasks alone for 8 minutes each,
-and k-induction with ``smtbmc`` (yices and bitwuzla) on the credit harness
-with its invariants, whose induction step had not returned after 5 minutes.
-A seventh step costs over a minute for the ordering and credit tasks alike.
-The unit testbench of the ordering queues and the top-level regression cover
-the deeper cases in simulation.
+``order-pass`` and ``credit-partner`` are bounded, which misses the
+requirement of unbounded proofs. The receive credit counters are proved
+without a bound in ``make formal``, and the ordering lists, the unlink and
+``order-hold`` by ``make formal-long``. Five cycles of traffic link at most
+five entries per source, so the bounded proofs never reach the epochs of the
+posted stamps (every eight posted pops at four entries), their wrap or the
+aging of waiting entries, and no partner credit counter comes near the end
+of its field. A bounded proof deep enough to fill every entry of both
+sources, unlink or relink one and drain them needs at least 12 steps. That
+depth is also missed for ``order-pass``. We measured it on ``order-hold``
+with the unlink in, whose seventh step took 212 s while the eighth had not
+returned after 7 minutes. These runs did not decide:
+
+* ``abc pdr`` on the whole ordering harness for 7 minutes at four entries
+  and 14 minutes at three, and on the ``order-pass`` task for 8 minutes,
+  all before the unlink was driven;
+* k-induction of ``order-hold`` with every invariant asserted, with yices
+  stopped after 12 minutes, with boolector for 30 minutes and, after the
+  eligibility invariant of the head was made exact, with yices for 29
+  minutes, and of ``order-pass`` with every invariant asserted and
+  boolector, stopped after 25 minutes;
+* ``abc pdr`` on the whole credit harness for 8 minutes and on the
+  ``credit-partner`` task for 8 minutes.
+
+The stamp invariants are proved by ``prove_hold``. ``order-pass`` needs the
+same invariants and its own induction step, which has not returned. The unit
+testbench of the ordering queues and the top-level regression cover the
+deeper cases in simulation.
 
 ``credit-partner`` also misses the depth of 12 steps required of a proof
 left bounded. Two further attempts did not decide it. K-induction with
@@ -885,8 +967,8 @@ tasks of unknown run time. A seventh BMC step of the partner task takes about 2 
 
 The proofs also leave out:
 
-* more than two sources, broadcast masks and the IDO table with more than
-  one row;
+* more than two sources, more than two egresses in a mask and the IDO
+  table with more than one row;
 * ``tls_credit_track``, the allocation and free of entries and the glue in
   ``tls_credit`` that decides which TLPs are counted, dropped or stored;
   the harness stands in for them;
