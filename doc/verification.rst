@@ -1260,72 +1260,45 @@ cycles at the earliest and marks the marker stale instead, which
 Results
 ~~~~~~~
 
-``make coverage JOBS=3`` ran every run of the regression list in the five
-coverage builds (188 runs, none failing) in about an hour on the shared
-8-core machine, most of it compiling the five models. ``order_ido`` was
-added to the list after that run had started, so its data file comes from
-a coverage build of its own, run with the same covergroups and merged with
-the other 188.
-
-The run was made on the tree before the unlink of failed TLPs, the staged
-MSI refresh and the open flag of the core reset were built, and before the
-tests of failed TLPs, receiver overflow, the reset drain, the wake bounds,
-locked completions and the PME_TO_Ack same-cycle points joined the list.
-``make coverage`` has not been run on the tree that holds them.
+``make coverage JOBS=4`` ran every run of the regression list in the five
+coverage builds (271 runs, 0 unexpected failures) in 34 minutes on the
+shared 8-core machine, while a synthesis run, a layout and several
+testbench builds loaded it to an average near 25. The run was made at the
+commit that merged the routing by the ports open at the take. It did not
+hold the later record of the open ports in the width converter
+(``tls_xbar_upsize``, ``tls_ingress`` and ``tls_switch``) or the tests
+merged after it.
 
 ====================  ===========  ==================  ======
 Figure                Target       Measured            Met
 ====================  ===========  ==================  ======
-RTL lines             90%          99.7% (1461/1466)   yes
-RTL branches          90%          99.0% (618/624)     yes
-functional bins       90%          93.1% (761/817)     yes
+RTL lines             90%          99.7% (1539/1544)   yes
+RTL branches          90%          99.3% (663/668)     yes
+functional bins       90%          100% (816/816)      yes
+cover windows         every one    5 of 5 hit          yes
 ====================  ===========  ==================  ======
 
-By area the bins stood at 100% for ordering, 95.5% for credits, 93.7% for
-power, 93.0% for TLP kinds, 90.5% for errors and 77.5% for resets. The
-four new tests were written for holes of a first run of 26 tests of the
-default build:
-
-* ``route_kinds``: peer I/O and messages routed by ID and by address
-  (75 bins);
-* ``reset_up_down``: the upstream link going down (4 bins);
-* ``power_retry``: a refused request retried with no hysteresis (6 bins);
-* ``order_ido``: requests and completions with IDO, and completions with RO,
-  passing posted TLPs at every egress (14 bins).
-
-Every run of the four passes. The holes left, 56 bins:
-
-* A link going down in L0s or during a power request, and port 0's link
-  going down in L1 (13 bins). No test drops a link in those states.
-* Resets of the whole switch in some phases (9 bins): power-on reset while
-  receiving, transmitting, or with a non-posted request or a PME_TO_Ack
-  collection outstanding, hot reset with a non-posted request or a
-  collection outstanding, and the upstream link going down when idle, with
-  a non-posted request or with a collection outstanding. ``reset_core``
-  found the switch idle in each of its seeds, and no test resets the whole
-  switch while a collection is open.
-* I/O reads and writes from a downstream port to port 0 (8 bins): the root
-  BFM answers no I/O request. I/O reads from the root to a downstream port
-  (4 bins) and configuration writes of Type 1 passed on below a bridge
-  (5 bins) are sent by no test.
-* Receiver overflow in AER (6 bins): in that run the link BFM never sent
-  beyond the switch's credits. ``overflow_p``, ``overflow_np`` and
-  ``overflow_pme`` now do, but have not been run
-  with coverage.
-* Completions without data from the root to ports 1 and 3 (2 bins), an ACS
-  violation at bridge 3, partner credits at zero data for three class and
-  port pairs, a partner update owed while port 0 sleeps, two PME_Turn_Off
-  mixes (sleeping and down ports, with and without an awake one) and
-  broadcast copies poisoned at egresses 0 and 2 (11 bins).
+Every area of bins stood at 100%. The 56 bins left by the previous run were
+hit by tests written for them: ``power_link_down`` and ``reset_up_phase``
+(links going down in L0s, in L1 and during a power request),
+``reset_core_phase``, ``reset_hot_phase`` and ``reset_up_phase`` (resets of
+the whole switch in each phase), ``io_host`` and ``cfg_below`` (I/O toward
+port 0, I/O reads from the root, Type 1 configuration passed on below a
+bridge), and ``acs_bridges``, ``credit_zero_data``, ``owed_sleep``,
+``pme_mix``, ``bcast_poison``, ``overflow_down`` and the three earlier
+overflow tests for the rest. A poisoned broadcast copy at egress 0 was
+excluded, because a broadcast leaves by downstream ports only.
 
 The five RTL lines not hit are the ASPM machine's move from L0 straight to
 exit when work arrives while the link is already low, and the default item
 of its case (``tls_pm_port``), the default item of the AER register write
 (``tls_cfg_aer``), and the write of the weight of arbitration source 8,
 which exists only with eight downstream ports (``tls_cfg_bridge``). The
-merged data
-and ``holes.txt``, which lists every hole and exclusion with its hit count,
-are written to ``build/coverage``.
+five branches not taken are in ``tls_credit``, ``tls_ingress``,
+``tls_ingress_route``, ``tls_msg_cpl`` and ``tls_order_ido``, and
+``holes.txt`` names each. The merged data and ``holes.txt``, which lists
+every hole and exclusion with its hit count, are written to
+``build/coverage``.
 
 Continuous integration time
 ---------------------------
