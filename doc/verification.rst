@@ -1204,29 +1204,23 @@ per window with its count and the runs that hit it, and fails when a listed
 window is missing from the data or never hit, and on a cover property that
 the list does not name.
 
-The counts below come from the nine runs of the four tests in the regression
-list, built by ``scripts/regress.py --coverage`` and merged by
-``scripts/coverage.py``. ``pme_take_reset``, ``pme_marker_copy`` and
-``reset_poison_np`` ran in the default build and with two downstream ports,
-and ``pme_ack_link`` also with eight. Every run passed. The counts of the two
-``c_poison_np`` windows come from a later run of ``reset_poison_np`` alone in
-the same two builds, after the test was changed to let the failing end in
-while port 1 still offers the AtomicOp's first beat. Both runs passed.
+The counts below are the totals of the whole coverage run (Results), over
+every run that reached each window, not only the test written for it.
 
 ====================================  ===================  =======================================  ===============  =====
 Cover property                        Module               Window                                   Test             Count
 ====================================  ===================  =======================================  ===============  =====
-``c_turn_off_reset_before_link``      tls_credit (port 0)  a downstream port in the mask of a       pme_take_reset   2
+``c_turn_off_reset_before_link``      tls_credit (port 0)  a downstream port in the mask of a       pme_take_reset   4
                                                            PME_Turn_Off taken at port 0 whose
                                                            reset condition appears in the link
                                                            cycle, so it is not open there
 ``c_turn_off_link_at_ack_request``    tls_pm_ack           a PME_Turn_Off linked in the cycle the   pme_ack_link     3
                                                            answer that completes a collection is
                                                            consumed, so it joins that collection
-``c_copy_marks_marker_stale``         tls_pm_ack           a copy given to a port while its         pme_marker_copy  4
+``c_copy_marks_marker_stale``         tls_pm_ack           a copy given to a port while its         pme_marker_copy  28
                                                            marker is in flight, which makes the
                                                            marker stale
-``c_poison_np_held``                  tls_xbar_egress      a non-posted request that ends           reset_poison_np  8
+``c_poison_np_held``                  tls_xbar_egress      a non-posted request that ends           reset_poison_np  182
                                                            poisoned before its first beat has
                                                            left, held for its own sent pulse
 ``c_poison_np_reset_window``          tls_xbar_egress      that request released by its own pulse   reset_poison_np  8
@@ -1235,18 +1229,21 @@ Cover property                        Module               Window               
                                                            drain beginning before the next pulse
 ====================================  ===================  =======================================  ===============  =====
 
-``c_turn_off_reset_before_link`` and ``c_turn_off_link_at_ack_request`` were
-hit once in every run of their tests, and ``c_copy_marks_marker_stale``
-twice in each run of ``pme_marker_copy``. ``c_poison_np_held`` and
-``c_poison_np_reset_window`` were hit four times in each run of
-``reset_poison_np``, which has four rounds, so the case of the design review
-(Changes of the port reset and PME_TO_Ack round, row 4) is exercised from
-port 0 and from a peer, with the read from the same and from the other
-source. The test holds port 1's ``tx_ready`` low until the AtomicOp has
-ended with the RX error flag, and it prints for each round whether the ports
-showed the first beat offered before that end, the read waiting at the
-poisoned end and the read's first beat still not taken when port 1 shows its
-reset.
+Each window was hit in every run of the test written for it:
+``c_turn_off_reset_before_link`` once in each run of ``pme_take_reset``,
+``c_turn_off_link_at_ack_request`` once in each run of ``pme_ack_link``,
+``c_copy_marks_marker_stale`` twice in each run of ``pme_marker_copy``, and
+both ``c_poison_np`` windows four times in each run of ``reset_poison_np``,
+which has four rounds. So the case of the design review (Changes of the
+port reset and PME_TO_Ack round, row 4) is exercised from port 0 and from a
+peer, with the read from the same and from the other source. The test holds
+port 1's ``tx_ready`` low until the AtomicOp has ended with the RX error
+flag, and it prints for each round whether the ports showed the first beat
+offered before that end, the read waiting at the poisoned end and the read's
+first beat still not taken when port 1 shows its reset. The held-route
+tests also hold poisoned requests (``c_poison_np_held``), and
+``pme_reset_race``, ``pme_stale_marker`` and ``pme_double_reset`` reach the
+PME_TO_Ack windows too.
 
 A copy given to a port in the cycle its reset marker is linked was not hit,
 and it cannot occur in this design. A port that owes a marker is not live,
