@@ -100,6 +100,7 @@ package tb_tls_model_pkg;
     bit fc_init_ready;
     bit in_reset;
     bit rx_busy;  // a TLP is being sent into the switch
+    bit rx_open;  // rx_ready of the switch in the last cycle
     tb_tlp tx_current;  // TLP whose first beat the DLL has taken and whose last it has not
     tb_tlp abandoned_q[$];  // beats of TLPs cut off in transmission by a reset
     bit tx_busy;  // a TLP has been offered on the transmit stream and has not ended
@@ -165,6 +166,7 @@ package tb_tls_model_pkg;
       fc_init_ready = 0;
       in_reset = 1;
       rx_busy = 0;
+      rx_open = 0;
       tx_current = null;
       tx_busy = 0;
       rate_slots = 0;

@@ -181,6 +181,7 @@ module tb_tls_port
       for (int c = 0; c < 3; c++) eager_owed[c] = 0;
     end else if (ctl != null) begin
       if (rx_valid) ctl.rx_offered++;
+      ctl.rx_open = rx_ready;
 
       // link rate pacing
       rx_slot = 1;

@@ -1331,6 +1331,7 @@ package tb_tls_test_pkg;
             "reset_posted_log":
         reset_outcome_pre_reset();
         "reset_held_route", "reset_held_peer", "reset_held_more": held_route_pre_reset();
+        "reset_held_upsize": model.port[3].set_partner_credits(1, 64, 1, 8, 1, 64);
         "reset_drain_fail": phase_pre_reset();
         "fail_np_head", "fail_len_early", "fail_bcast_early", "msi_staged", "overflow_p",
             "overflow_np", "overflow_pme", "reset_poison_np":
@@ -1426,6 +1427,7 @@ package tb_tls_test_pkg;
         "reset_held_route": test_reset_held_route();
         "reset_held_peer": test_reset_held_peer();
         "reset_held_more": test_reset_held_more();
+        "reset_held_upsize": test_reset_held_upsize();
         "reset_drain_fail": test_reset_drain_fail();
         "reset_core_phase": test_reset_core_phase();
         "reset_hot_phase": test_reset_hot_phase();

@@ -749,6 +749,163 @@
       for (int k = 0; k < 3; k++) held_route_round(3, 1, 2, held_kind(k), k != 1);
     endtask
 
+    // TLP IN A DOWNSTREAM WIDTH CONVERTER ACROSS THE EGRESS RESET
+    // Port 1 is the source of reset_held_route, with a sixth failed request held at port 2
+    // itself, so two credits stay free once every entry of port 1 is held. A write of w words
+    // for port 0 takes the decode pipeline and B, a CplD, MWr or MRd of one word for port 2,
+    // follows it. With w equal to the pipeline depth B is the last word port 1 takes before
+    // rx_ready falls. Port 2's link drops while B waits there and only then is port 3 released,
+    // so B must never reach the new link. Each kind runs with w of 5, 4 and 6 and a later
+    // link drop every round, and the sweep fails unless some round reached that state.
+    int unsigned upsize_reached;
+
+    function tb_tlp upsize_target(int unsigned s, int unsigned e, tb_kind_e kind, output int tag);
+      tb_requester r = requester_at(s);
+      tag = -1;
+      if (kind != K_MWR) return held_target(s, e, kind, tag);
+      return make_mem(1, bar0[e] + 64'h5000, 1, 4'hf, 4'h0, r.id, 0, '{random_dw()});
+    endfunction
+
+    task upsize_round(int unsigned round, tb_kind_e kind, int unsigned words,
+                      int unsigned drop_delay, output bit reached);
+      int unsigned s = 1;
+      int unsigned b = 3;
+      int unsigned e = 2;
+      tb_requester r = requester_at(s);
+      tb_tlp target;
+      tb_expect routed;
+      int tag;
+      int unsigned waited = 0;
+      int unsigned stalled[$];
+      int unsigned failed_tags[$];
+      longint unsigned failed = r.reads_failed;
+      bit closed = 1;
+      bit [63:0] base = bar0[b] + 64'h8_0000 + 64'h1_0000 * s;
+
+      reached = 0;
+      env.ep[b].req.foreign_ok = 1;
+      plug_all_credits(s, b);
+
+      // six failed requests, the last one at port 2
+      held_failed = HELD_FAILED;
+      stall_ports(s, b, e, stalled);
+      stalled.push_back(e);
+      foreach (stalled[i]) begin
+        int unsigned tag_now;
+        hold_failed(s, stalled[i], tag_now);
+        failed_tags.push_back(tag_now);
+      end
+
+      // every credit but two on TLPs for port 3
+      for (int k = 0; k < spec_credit(s, 0, 0) - 1 - ((kind == K_MWR) ? 1 : 0); k++)
+      model.port[s].send(make_mem(1, base + 64'h10 * k, 1, 4'hf, 4'h0, r.id, 0, '{random_dw()}));
+      for (int k = 0; k < spec_credit(s, 1, 0) - ((kind == K_MRD) ? 1 : 0); k++)
+      mem_read(s, r, base + 64'h2000 + 64'h40 * k, 16, 0, 0);
+      for (int k = 0; k < spec_credit(s, 2, 0) - ((kind == K_CPLD) ? 1 : 0); k++)
+      model.port[s].send(make_cpl(STATUS_SC, r.id, env.ep[b].req.id, 10'(k), 4, 0,
+                                  '{random_dw()}));
+
+      // the pipeline write, then B
+      mem_write(s, r.id, HOST_LOW + 64'h1_0000 * s + 64'h6000 + 64'h400 * round, 4 * (8 * words - 3));
+      target = upsize_target(s, e, kind, tag);
+      model.port[s].send(target);
+      while (model.port[s].send_q.size() != 0 || model.port[s].rx_busy) begin
+        if (waited++ > 8000) break;
+        @(tick);
+      end
+
+      // rx_ready must be low from the cycle after B and stay low
+      if (model.port[s].send_q.size() == 0 && !model.port[s].rx_busy) begin
+        @(tick);
+        for (int k = 0; k < 20; k++) begin
+          if (model.port[s].rx_open) closed = 0;
+          @(tick);
+        end
+      end else begin
+        closed = 0;
+      end
+      routed = find_expect(e, target);
+      if (target.sop_cycle == 0)
+        $display("%s: round %0d, %s after a write of %0d words, not taken", test_name, round,
+                 target.describe(), words);
+      else
+        $display("%s: round %0d, %s after a write of %0d words, taken, rx_ready of port %0d %s",
+                 test_name, round, target.describe(), words, s, closed ? "low after it" :
+                 "not low after it");
+      if (routed == null && target.sop_cycle != 0)
+        $fatal(1, "%s: %s was taken but not routed to live port %0d", test_name,
+               target.describe(), e);
+      wait_cycles(drop_delay);
+
+      // link drop of port 2 while B waits
+      model.port[e].link_enable = 0;
+      catch_resets(1 << e);
+      model.port[e].ready_pct = 100;
+      if (closed && routed != null && !routed.optional && !routed.seen &&
+          model.reset_cycle[e] > target.head_cycle + 8)
+        reached = 1;
+      if (target.sop_cycle != 0)
+        $display("%s: round %0d, port %0d reset %0d cycles after the take, %s", test_name, round,
+                 e, model.reset_cycle[e] - target.head_cycle, reached ? "state reached" :
+                 "state not reached");
+      wait_cycles(rand_range(20, 40));
+      env.ep[e].reset();
+      eager_write(e);
+      model.port[e].link_enable = 1;
+      wait_cycles(rand_range(40, 80));
+
+      // release port 3 and the stalled ports, then every outcome
+      hold_credit_returns(b, 0);
+      foreach (stalled[i]) model.port[stalled[i]].ready_pct = 100;
+      wait_ports_ready(1 << e, test_name, 40000);
+      wait_outcomes(60000);
+      wait_reads(r);
+      if (kind == K_MRD && target.sop_cycle != 0 && routed != null && !routed.optional &&
+          (r.reads_failed != failed + 1 || r.reads.exists(tag)))
+        $fatal(1, "%s: the read taken before the reset got %0d UR completions", test_name,
+               r.reads_failed - failed);
+      enumerate();
+      settle();
+
+      // each failed request's replay completes once, port 2's once its window is back
+      model.port[s].release_replays();
+      foreach (failed_tags[i]) begin
+        int unsigned n;
+        wait_tag(r, failed_tags[i]);
+        wait_cycles(50);
+        n = r.cpls[failed_tags[i]].size();
+        if (n != 1 || r.cpls[failed_tags[i]][0].status() != STATUS_SC)
+          $fatal(1, "%s: the replay of the AtomicOp held at port %0d got %0d completions",
+                 test_name, stalled[i], n);
+        r.free_tag(failed_tags[i]);
+      end
+      drain();
+      env.ep[b].req.foreign_ok = 0;
+      traffic_after_reset(e, b);
+      drain();
+    endtask
+
+    task test_reset_held_upsize();
+      int unsigned sweep[3] = '{5, 4, 6};
+      int unsigned round = 0;
+      held_needs_ports(1);
+      enumerate();
+      settle();
+      upsize_reached = 0;
+      for (int k = 0; k < 3; k++) begin
+        foreach (sweep[i]) begin
+          bit reached;
+          upsize_round(round, held_kind(k), sweep[i], 3 * round, reached);
+          round++;
+          if (reached) upsize_reached++;
+        end
+      end
+      $display("%s: %0d of %0d rounds reached B in the width converter across the reset",
+               test_name, upsize_reached, round);
+      if (upsize_reached == 0)
+        $fatal(1, "%s: case not reached, no round took B last before rx_ready fell", test_name);
+    endtask
+
     // RESET RIGHT AFTER A COMPLETE TLP
     // Port p's link drops 0 to 15 cycles after the last beat of a write to port 0 was taken,
     // with port 0's egress open and then with its tx_ready low for a while. A TLP the port
