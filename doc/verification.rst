@@ -344,14 +344,15 @@ reset_held_more       ``reset_held_route`` with six failed requests held, at
                       ports 3 to 8, so the TLP for port 2 waits longer for its
                       entry
 reset_held_upsize     ``reset_held_route`` from downstream port 1 with port 3
-                      giving the credits and a sixth failed request held at
-                      port 2. The two credits left carry a write of four to
-                      six words for port 0 and then a CplD, MWr or MRd of one
-                      word for port 2. The test fails unless some round sees
-                      ``rx_ready`` of port 1 low from the cycle after that TLP
-                      and port 2's link drop before it has left. The TLP was
-                      taken while port 2 was live, so it never reaches the new
-                      link and the MRd gets one UR
+                      giving the credits. TLPs of four to six words in all
+                      that end with ``rx_err`` fill the pipeline ahead of the
+                      buffer, each returning the last credit to the next, and
+                      a CplD, MWr or MRd of one word for port 2 follows them.
+                      The test fails unless some round sees ``rx_ready`` of
+                      port 1 low from the cycle after that TLP and port 2's
+                      link drop before it has left. The TLP was taken while
+                      port 2 was live, so it never reaches the new link and
+                      the MRd gets one UR
 reset_poison_np       an AtomicOp offered at port 1 with ``tx_ready`` low that
                       ends with the RX error flag before its first beat is
                       taken, a read from the same or the other source waiting

@@ -750,13 +750,15 @@
     endtask
 
     // TLP IN A DOWNSTREAM WIDTH CONVERTER ACROSS THE EGRESS RESET
-    // Port 1 is the source of reset_held_route, with a sixth failed request held at port 2
-    // itself, so two credits stay free once every entry of port 1 is held. A write of w words
-    // for port 0 takes the decode pipeline and B, a CplD, MWr or MRd of one word for port 2,
-    // follows it. With w equal to the pipeline depth B is the last word port 1 takes before
-    // rx_ready falls. Port 2's link drops while B waits there and only then is port 3 released,
-    // so B must never reach the new link. Each kind runs with w of 5, 4 and 6 and a later
-    // link drop every round, and the sweep fails unless some round reached that state.
+    // Port 1 is the source of reset_held_route, with port 3 giving the credits, so every entry
+    // of port 1 is held and one credit is left. TLPs of w words in all for port 0 that end
+    // with rx_err take the decode pipeline, each handing that credit back to the next, and B,
+    // a CplD, MWr or MRd of one word for port 2, follows them. With w equal to the pipeline
+    // depth B is the last word port 1 takes before rx_ready falls. Port 2's link drops while B
+    // waits there and only then is port 3 released, so B must never reach the new link. Port 2
+    // holds no failed request, because its drop would free an entry of port 1 during the reset.
+    // Each kind runs with w of 5, 4 and 6 and a later link drop every round, and the sweep
+    // fails unless some round reached that state.
     int unsigned upsize_reached;
 
     function tb_tlp upsize_target(int unsigned s, int unsigned e, tb_kind_e kind, output int tag);
@@ -764,6 +766,37 @@
       tag = -1;
       if (kind != K_MWR) return held_target(s, e, kind, tag);
       return make_mem(1, bar0[e] + 64'h5000, 1, 4'hf, 4'h0, r.id, 0, '{random_dw()});
+    endfunction
+
+    // Failing TLPs of B's type that fill words of the pipeline. Each ends with rx_err, so its
+    // credit comes back at its last beat for the next one, and none is replayed.
+    function void pipeline_fill(int unsigned s, tb_kind_e kind, int unsigned words,
+                                ref tb_tlp fillers[$]);
+      bit [15:0] rid = requester_at(s).id;
+      int unsigned left = words;
+      int unsigned k = 0;
+      fillers.delete();
+      while (left != 0) begin
+        int unsigned size = (left >= 2) ? 2 : 1;
+        bit [31:0] payload[$];
+        tb_tlp t;
+        for (int i = 0; i < ((size == 2) ? 13 : 1); i++) payload.push_back(random_dw());
+        case (kind)
+          K_MWR: t = make_mem(1, HOST_LOW + 64'h1_0000 * s + 64'h6000 + 64'h80 * k,
+                              payload.size(), 4'hf, (payload.size() == 1) ? 4'h0 : 4'hf, rid, 0,
+                              payload);
+          K_CPLD: t = make_cpl(STATUS_SC, rid, ROOT_ID, 10'(k), 4 * payload.size(), 0, payload);
+          default: begin
+            if (size == 2) t = make_cas(HOST_LOW + 64'h1_0000 * s + 64'h6000, rid, 10'(k));
+            else t = make_mem(0, HOST_LOW + 64'h1_0000 * s + 64'h6000, 1, 4'hf, 4'h0, rid, 10'(k));
+          end
+        endcase
+        t.inject_err = 1;
+        fillers.push_back(t);
+        model.port[s].send(t);
+        left -= size;
+        k++;
+      end
     endfunction
 
     task upsize_round(int unsigned round, tb_kind_e kind, int unsigned words,
@@ -780,33 +813,25 @@
       int unsigned failed_tags[$];
       longint unsigned failed = r.reads_failed;
       bit closed = 1;
-      bit [63:0] base = bar0[b] + 64'h8_0000 + 64'h1_0000 * s;
+      tb_tlp fillers[$];
 
       reached = 0;
       env.ep[b].req.foreign_ok = 1;
       plug_all_credits(s, b);
 
-      // six failed requests, the last one at port 2
+      // failed requests held at stalled egresses, then the credit fill
       held_failed = HELD_FAILED;
       stall_ports(s, b, e, stalled);
-      stalled.push_back(e);
       foreach (stalled[i]) begin
         int unsigned tag_now;
         hold_failed(s, stalled[i], tag_now);
         failed_tags.push_back(tag_now);
       end
 
-      // every credit but two on TLPs for port 3
-      for (int k = 0; k < spec_credit(s, 0, 0) - 1 - ((kind == K_MWR) ? 1 : 0); k++)
-      model.port[s].send(make_mem(1, base + 64'h10 * k, 1, 4'hf, 4'h0, r.id, 0, '{random_dw()}));
-      for (int k = 0; k < spec_credit(s, 1, 0) - ((kind == K_MRD) ? 1 : 0); k++)
-      mem_read(s, r, base + 64'h2000 + 64'h40 * k, 16, 0, 0);
-      for (int k = 0; k < spec_credit(s, 2, 0) - ((kind == K_CPLD) ? 1 : 0); k++)
-      model.port[s].send(make_cpl(STATUS_SC, r.id, env.ep[b].req.id, 10'(k), 4, 0,
-                                  '{random_dw()}));
+      fill_source(s, b, kind);
 
-      // the pipeline write, then B
-      mem_write(s, r.id, HOST_LOW + 64'h1_0000 * s + 64'h6000 + 64'h400 * round, 4 * (8 * words - 3));
+      // the failing pipeline TLPs, then B
+      pipeline_fill(s, kind, words, fillers);
       target = upsize_target(s, e, kind, tag);
       model.port[s].send(target);
       while (model.port[s].send_q.size() != 0 || model.port[s].rx_busy) begin
@@ -826,10 +851,10 @@
       end
       routed = find_expect(e, target);
       if (target.sop_cycle == 0)
-        $display("%s: round %0d, %s after a write of %0d words, not taken", test_name, round,
+        $display("%s: round %0d, %s after %0d failing words, not taken", test_name, round,
                  target.describe(), words);
       else
-        $display("%s: round %0d, %s after a write of %0d words, taken, rx_ready of port %0d %s",
+        $display("%s: round %0d, %s after %0d failing words, taken, rx_ready of port %0d %s",
                  test_name, round, target.describe(), words, s, closed ? "low after it" :
                  "not low after it");
       if (routed == null && target.sop_cycle != 0)
@@ -840,7 +865,6 @@
       // link drop of port 2 while B waits
       model.port[e].link_enable = 0;
       catch_resets(1 << e);
-      model.port[e].ready_pct = 100;
       if (closed && routed != null && !routed.optional && !routed.seen &&
           model.reset_cycle[e] > target.head_cycle + 8)
         reached = 1;
@@ -867,7 +891,13 @@
       enumerate();
       settle();
 
-      // each failed request's replay completes once, port 2's once its window is back
+      // each failed request's replay completes once
+      foreach (fillers[i])
+      foreach (model.port[s].replay_q[j])
+      if (model.port[s].replay_q[j] == fillers[i]) begin
+        model.port[s].replay_q.delete(j);
+        break;
+      end
       model.port[s].release_replays();
       foreach (failed_tags[i]) begin
         int unsigned n;
