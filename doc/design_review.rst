@@ -359,11 +359,11 @@ ingress, which they now do.
 ==  ==========================================================  ========  ====================================================  ==========================
 #   Failing case                                                Severity  Fix                                                   Covered by
 ==  ==========================================================  ========  ====================================================  ==========================
-1   Port 1 waits with four words for port 0 ahead of routing    serious   the upsizer records the open ports in the cycle it    none yet
-    and takes B, a one-beat read for port 2, which stays in               completes a word and passes them to the ingress with  (reset_held_upsize is
-    the upsizer output register. Port 2's link bounces, its               the word, and the switch adds the open ports of a     being written)
-    drain sees no count and ends, and B is later routed to                word 0 in that register to ``routed_o``, so the
-    the new device                                                        drain lasts until B is linked and dropped
+1   Port 1 waits with four words for port 0 ahead of routing    serious   the upsizer records the open ports in the cycle it    reset_held_upsize, which
+    and takes B, a one-beat read for port 2, which stays in               completes a word and passes them to the ingress with  also passes without the
+    the upsizer output register. Port 2's link bounces, its               the word, and the switch adds the open ports of a     upsizer record, so no
+    drain sees no count and ends, and B is later routed to                word 0 in that register to ``routed_o``, so the       test fails without that
+    the new device                                                        drain lasts until B is linked and dropped             record
 2   Port 0 holds B for port 3 ahead of routing while links      minor     specification: the exit bound counts from routing     none yet
     stall, so port 3 stays in L1 past the exit bound                      for a TLP that waits ahead of it
 3   A write for port 2 waits in stage 1 of port 1 for buffer    minor     specification: a TLP that waits ahead of routing for  none yet
