@@ -7,6 +7,10 @@ from pathlib import Path
 
 SLACK = re.compile(r"^\s*(-?\d+(?:\.\d+)?)\s+slack \((?:MET|VIOLATED)\)\s*$")
 POINT = re.compile(r"^(Startpoint|Endpoint): (\S+)")
+CORNER = re.compile(r"^Corner: (\S+)")
+
+
+CHECKS = ("setup_wc", "hold_wc", "setup_bc", "hold_bc")
 
 
 class ReportError(Exception):
@@ -23,13 +27,18 @@ def metrics(path, keys):
     return [data[key] for key in keys]
 
 
-def worst_path(path):
-    """Worst slack of the report, which holds one path per path group."""
+def worst_path(path, corner):
+    """Worst slack of the report, which holds one path per path group, all at one corner."""
     if not path.is_file():
         raise ReportError(f"no {path}")
     paths = []
     points = {}
+    corners = set()
     for line in path.read_text().splitlines():
+        match = CORNER.match(line)
+        if match:
+            corners.add(match.group(1))
+            continue
         match = POINT.match(line)
         if match:
             if match.group(1) in points:
@@ -44,6 +53,8 @@ def worst_path(path):
             points = {}
     if not paths or points:
         raise ReportError(f"cannot parse a path with its slack in {path}")
+    if corners != {corner}:
+        raise ReportError(f"{path} is not of corner {corner} alone")
     return min(paths)
 
 
@@ -62,12 +73,13 @@ def unit_row(folder):
         ],
     )
     (drc,) = metrics(logs / "5_2_route.json", ["detailedroute__route__drc_errors"])
-    setup = worst_path(reports / "6_setup_wc.rpt")
-    hold = worst_path(reports / "6_hold_bc.rpt")
+    slacks = {
+        check: worst_path(reports / f"6_{check}.rpt", check.split("_")[1].upper())
+        for check in CHECKS
+    }
     return {
         "unit": logs.parent.name,
-        "setup": setup,
-        "hold": hold,
+        "slacks": slacks,
         "cells": int(count),
         "area": float(area),
         "util": 100.0 * float(util),
@@ -81,8 +93,8 @@ def main():
     parser.add_argument("--paths", action="store_true", help="also print the worst paths")
     args = parser.parse_args()
 
-    header = f"{'unit':<22} {'setup WC ps':>11} {'hold BC ps':>10} {'cells':>8} " \
-        f"{'area um2':>10} {'util %':>6} {'DRC':>5}  result"
+    header = f"{'unit':<22} {'setup WC ps':>11} {'hold WC ps':>10} {'setup BC ps':>11} " \
+        f"{'hold BC ps':>10} {'cells':>8} {'area um2':>10} {'util %':>6} {'DRC':>5}  result"
     print(header)
     print("-" * len(header))
     failed = False
@@ -93,15 +105,17 @@ def main():
             print(f"{folder.name:<22} missing report: {error}")
             failed = True
             continue
-        good = row["setup"][0] >= 0 and row["hold"][0] >= 0 and row["drc"] == 0
+        slacks = [row["slacks"][check][0] for check in CHECKS]
+        good = min(slacks) >= 0 and row["drc"] == 0
         failed |= not good
-        print(f"{row['unit']:<22} {row['setup'][0]:>11.1f} {row['hold'][0]:>10.1f} "
-              f"{row['cells']:>8} {row['area']:>10.1f} {row['util']:>6.1f} {row['drc']:>5}  "
-              f"{'pass' if good else 'FAIL'}")
+        print(f"{row['unit']:<22} {slacks[0]:>11.1f} {slacks[1]:>10.1f} {slacks[2]:>11.1f} "
+              f"{slacks[3]:>10.1f} {row['cells']:>8} {row['area']:>10.1f} {row['util']:>6.1f} "
+              f"{row['drc']:>5}  {'pass' if good else 'FAIL'}")
         if args.paths:
-            for kind in ("setup", "hold"):
-                _, start, end = row[kind]
-                print(f"  worst {kind}: {start} -> {end}")
+            print(f"  folder: {folder}")
+            for check in CHECKS:
+                _, start, end = row["slacks"][check]
+                print(f"  worst {check.replace('_', ' ').upper()}: {start} -> {end}")
     return 1 if failed else 0
 
 
