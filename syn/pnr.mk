@@ -13,8 +13,13 @@ export SDC_FILE = $(TLS_ROOT)/syn/pnr.sdc
 # A unit with more ports than a 40% core has pin slots on its edge takes a lower utilization
 TLS_UTILIZATION_tls_msg = 2
 TLS_UTILIZATION_tls_cfg = 30
+TLS_UTILIZATION_tls_xbar_egress = 17
 export CORE_UTILIZATION ?= $(or $(TLS_UTILIZATION_$(TLS_UNIT)),40)
 export PLACE_DENSITY ?= 0.60
+
+# CLOCK TREE AND ROUTING REPAIR
+export PRE_CTS_TCL = $(TLS_ROOT)/syn/pnr_repair.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(TLS_ROOT)/syn/pnr_repair.tcl
 
 # Per-corner worst paths for the table
 export POST_FINAL_REPORT_TCL = $(TLS_ROOT)/syn/pnr_report.tcl

@@ -1,0 +1,19 @@
+# Clock tree and timing repair limits of the unit layouts
+
+# HOLD BUFFER CAP
+# The unit's input budgets start at the ideal clock on the port, while its own flops and
+# macros sit at the end of a five-level clock tree, so nearly every input path needs about
+# 200 ps of hold buffering at WC. That is more buffers than the resizer's default cap of
+# 20 percent of the instances, so the cap is lifted.
+rename repair_timing_helper tls_repair_timing_helper
+proc repair_timing_helper { args } {
+  tls_repair_timing_helper -max_buffer_percent 400 {*}$args
+}
+
+# LEGALIZER REACH
+# A leaf buffer of the macro clock can land in the middle of a macro cluster, more than the
+# legalizer's default 100 rows from a free site, so it is allowed to move further.
+rename detailed_placement tls_detailed_placement
+proc detailed_placement { args } {
+  tls_detailed_placement -max_displacement {2000 400} {*}$args
+}
