@@ -194,7 +194,7 @@ gate:
 # build at a time from syn/pnr.mk. A per-port unit is named with its port after a colon.
 PNR_DIR    = $(abspath $(BUILD))/pnr
 PNR_CORES ?= 2
-PNR_UNITS ?= tls_credit:1 tls_ingress:0 tls_order:1 tls_pm tls_msg tls_cfg tls_xbar tls_credit:0
+PNR_UNITS ?= tls_credit:1 tls_ingress:0 tls_order:1 tls_pm tls_msg tls_cfg tls_xbar_egress:1 tls_credit_track:0
 PNR_FLOW   = TMPDIR=/tmp TERM=xterm $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(abspath syn/pnr.mk) NUM_CORES=$(PNR_CORES)
 

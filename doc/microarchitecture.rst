@@ -908,28 +908,44 @@ both corners at 1875 ps. The unit reset comes from the core reset
 synchronizer at the top level and is timed like any other input.
 
 ``PNR_UNITS`` lists the units, a per-port unit with its port after a colon
-(``tls_credit:1``). The default list is ``tls_credit:1 tls_ingress:0
-tls_order:1 tls_pm tls_msg tls_cfg tls_xbar tls_credit:0``, and each unit has
-its own work folder ``build/pnr/<unit>`` (``tls_credit_p1``). ``PNR_CORES``
-sets the cores of each run (two by default). The flow's final report step
-also writes the worst setup path at WC and the worst hold path at BC.
+(``tls_credit:1``). A submodule of a unit is named the same way, since every
+unit and submodule top takes only ``CFG`` and ``PORT``. The default list is
+``tls_credit:1 tls_ingress:0 tls_order:1 tls_pm tls_msg tls_cfg
+tls_xbar_egress:1 tls_credit_track:0``, and each unit has its own work folder
+``build/pnr/<unit>`` (``tls_credit_p1``). The whole ``tls_xbar`` (about 87,000
+cells), the upstream ``tls_credit`` and its ``tls_credit_store`` (about 88,000
+cells) need more memory than a 24 GB machine has, so the list takes one
+downstream egress of the crossbar and the upstream credit tracker instead.
+``PNR_CORES`` sets the cores of each run (two by default). The flow's final
+report step also writes the worst setup and hold paths at WC and at BC.
 ``scripts/pnr_table.py`` then reads the flow's reports of every unit and prints
 one line each:
 
 ======================  ===================================================
 Column                  Source
 ======================  ===================================================
-setup WC                ``6_setup_wc.rpt``, after routing and extraction
-hold BC                 ``6_hold_bc.rpt``, after hold repair
+setup WC, setup BC      ``6_setup_wc.rpt``, ``6_setup_bc.rpt``, after
+                        routing and extraction
+hold WC, hold BC        ``6_hold_wc.rpt``, ``6_hold_bc.rpt``
 cells                   standard cells of ``6_report.json``
 area, utilization       ``6_report.json``
 DRC                     router violations of ``5_2_route.json``
 ======================  ===================================================
 
 The setup and hold reports hold one path for each path group (clock and
-asynchronous), and the table takes the worst of them. Units are placed at
-40% core utilization, except ``tls_msg`` (2%) and ``tls_cfg`` (30%), whose
-ports would not fit on the edge of a smaller core.
+asynchronous), and the table takes the worst of them. Every path of a report
+must be of that report's corner. Units are placed at 40% core utilization,
+except ``tls_msg`` (2%), ``tls_cfg`` (30%) and ``tls_xbar_egress`` (17%),
+whose ports would not fit on the edge of a smaller core.
+
+``syn/pnr_repair.tcl`` runs before clock tree synthesis and before global
+routing. The port budgets start at the ideal clock on ``clk_i``, while the
+unit's flops and macros sit at the end of its clock tree, so after clock tree
+synthesis thousands of input paths miss hold, by up to 200 ps in ``tls_cfg``
+and 280 ps in ``tls_order``. The script therefore sets the resizer's buffer
+cap to 100% of the instances instead of 20%. It also lets
+the legalizer move a cell up to 200 um, because a leaf buffer of the macro
+clock can land inside a macro cluster, beyond the default reach.
 
 A unit passes with no negative setup or hold slack and no router violation.
 The target fails when a flow step fails, when a report is missing or a line

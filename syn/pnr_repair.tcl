@@ -2,9 +2,9 @@
 
 # HOLD BUFFER CAP
 # The unit's input budgets start at the ideal clock on the port, while its own flops and
-# macros sit at the end of a five-level clock tree, so nearly every input path needs about
-# 200 ps of hold buffering at WC. That is more buffers than the resizer's default cap of
-# 20 percent of the instances, so the cap is set to its maximum.
+# macros sit at the end of a five-level clock tree, so thousands of input paths miss hold
+# by up to 200 to 280 ps after clock tree synthesis. They need more buffers than the
+# resizer's default cap of 20 percent of the instances, so the cap is set to its maximum.
 rename repair_timing_helper tls_repair_timing_helper
 proc repair_timing_helper { args } {
   tls_repair_timing_helper -max_buffer_percent 100 {*}$args
