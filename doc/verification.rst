@@ -1230,7 +1230,7 @@ Cover property                        Module               Window               
 ``c_copy_marks_marker_stale``         tls_pm_ack           a copy given to a port while its         pme_marker_copy  28
                                                            marker is in flight, which makes the
                                                            marker stale
-``c_poison_np_held``                  tls_xbar_egress      a non-posted request that ends           reset_poison_np  182
+``c_poison_np_held``                  tls_xbar_egress      a non-posted request that ends           reset_poison_np  317
                                                            poisoned before its first beat has
                                                            left, held for its own sent pulse
 ``c_poison_np_reset_window``          tls_xbar_egress      that request released by its own pulse   reset_poison_np  8
@@ -1267,20 +1267,17 @@ cycles at the earliest and marks the marker stale instead, which
 Results
 ~~~~~~~
 
-``make coverage JOBS=4`` ran every run of the regression list in the five
-coverage builds (271 runs, 0 unexpected failures) in 34 minutes on the
-shared 8-core machine, while a synthesis run, a layout and several
-testbench builds loaded it to an average near 25. The run was made at the
-commit that merged the routing by the ports open at the take. It did not
-hold the later record of the open ports in the width converter
-(``tls_xbar_upsize``, ``tls_ingress`` and ``tls_switch``) or the tests
-merged after it.
+``make coverage JOBS=3`` ran every run of the regression list in the five
+coverage builds (274 runs, 0 unexpected failures) in 42 minutes on the
+shared 8-core machine, while continuous integration, a synthesis run and a
+layout ran beside it and memory ran short for part of the time. The run was
+made on the RTL of this release, with every test of the list.
 
 ====================  ===========  ==================  ======
 Figure                Target       Measured            Met
 ====================  ===========  ==================  ======
-RTL lines             90%          99.7% (1539/1544)   yes
-RTL branches          90%          99.3% (663/668)     yes
+RTL lines             90%          99.7% (1542/1547)   yes
+RTL branches          90%          99.3% (667/672)     yes
 functional bins       90%          100% (816/816)      yes
 cover windows         every one    5 of 5 hit          yes
 ====================  ===========  ==================  ======

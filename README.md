@@ -83,7 +83,10 @@ ordering queues. Runs that still fail are in the known issues.
   it before the reset is gone, and a reset marker applies the port's INTx
   release and PME_TO_Ack in order behind its earlier posted writes. The
   ports' handshakes open from a flop of their own after a core reset, so the
-  reset net is never data.
+  reset net is never data. A TLP sees a port as it was when its own port
+  took the TLP's first 256 bits, however long it then waits ahead of the
+  buffer, so a TLP taken before a peer's reset never reaches the device
+  that comes up after it.
 * Builds with 2, 4 and 8 downstream ports and Max_Payload_Size of 128, 256
   and 512 bytes.
 
@@ -103,41 +106,47 @@ ordering queues. Runs that still fail are in the known issues.
 
 | Check | Target | Result | Make target |
 | --- | --- | --- | --- |
-| RTL line coverage over the regression | 90% | 99.7% (1461 of 1466 measured lines), branches 99.0% | `make coverage` |
-| functional cover bins | 90% | 93.1% (761 of 817) | `make coverage` |
-| proofs of the ordering queue, credit counters and L1 coordination | unbounded | L1 coordination unbounded (abc pdr); ordering and credits bounded at 6 steps (abc bmc3); nine deliberate test bugs each fail their proof | `make formal` |
-| mutants, each against the test in its row | every one killed, at most two waived | 70 rows: 67 killed, 1 proved equivalent, 2 waived | `make mutants` |
+| RTL line coverage over the regression | 90% | 99.7% (1542 of 1547 measured lines), branches 99.3% (667 of 672) | `make coverage` |
+| functional cover bins | 90% | 100% (816 of 816), and every cover window hit | `make coverage` |
+| proofs of the ordering queue, credit counters and L1 coordination | unbounded | unbounded: L1 coordination (abc pdr), receive credit counters (k-induction, in `make formal`), ordering lists, unlink and hold rules (k-induction, `make formal-long`). Bounded at 6 steps: the ordering pass rules (undecided unbounded) and the partner credit counters. 22 deliberate test bugs each fail their proof | `make formal`, `make formal-long` |
+| mutants, each against the test in its row | every one killed, at most two waived | @MUTANTS@ | `make mutants` |
+| synthesized netlist from unknown state, through reset and a short traffic test | passes | passes (netlist of the RTL before the take-time routing) | `make gate` |
 
-The coverage figures come from a run before this round's RTL changes and
-new tests were merged (verification document, Coverage).
+The coverage figures come from a run of this release's RTL with every test
+of the regression list (verification document, Coverage).
 
 Synthesis of the default build for ASAP7 at 533 MHz (`make synth`, before
-placement, ideal clocks). The figures below come from the RTL as it stood
-before this round's unlink of failed TLPs, staged MSI refresh and open flag
-of the core reset, and the last two rows from a run before that. A run of
-`make synth` on this RTL was started and had not finished when this was
-written.
+placement, ideal clocks). The run was made on the RTL before the routing by
+the ports open at the take (`tls_ingress`, `tls_xbar_upsize`,
+`tls_switch`), which adds a few registers per port. A second run on the
+later RTL was stopped when the machine ran short of memory, so those
+changes have not been synthesized.
 
 | Figure | Value |
 | --- | --- |
-| cells | 604,403 |
+| cells | 637,638 |
 | macros | 106 (22 fakeram7_256x256, 84 fakeregfile_128x64) |
-| worst setup slack, slow corner | -179,253 ps on paths that used the core reset net as data (through the ports' open gating to the downstream outputs). The open flag replaces that gating, which no synthesis run has confirmed yet |
-| worst setup slack of every other path | +56.3 ps (an input path, port 3 `link_state` to the egress arbiter) |
+| worst setup slack, slow corner | +75.5 ps (an input path, port 4 `dn_req_i` to egress 4's arbiter, 25 levels). No path starts at the reset net |
+| worst register-to-register setup slack by unit | +128.5 ps (`tls_credit`, into a macro address), +148.0 ps (`tls_order`) |
 | worst hold slack, fast corner | -1.4 ps (flop outputs straight into macro write data, before hold repair) |
 
 Layout of single units of the default build (`make pnr PNR_UNITS=<unit>`,
 ASAP7, 1875 ps at both corners, port budgets as in synthesis). The switch
-as a whole, about 604,000 cells, is too large to place and route on the
-24 GB machines we use, so units are laid out one at a time. Both runs below
-are of the RTL before this round, which these two units have not changed
-since. The `tls_ingress_p0` run was interrupted during detailed routing and
-resumed from its global route.
+as a whole, about 638,000 cells, is too large to place and route on the
+24 GB machines we use, so units are laid out one at a time. The three runs
+below finished with every net routed, and their figures come from the
+flow's reports, read by `scripts/pnr_table.py`. They were made before the
+clock tree repair hook (`syn/pnr_repair.tcl`) joined the config, and
+`tls_ingress` is of the RTL before the routing by the ports open at the
+take.
 
-| Unit | Setup slack, WC | Hold slack, BC | Cells | Area (um2) | Utilization | Router DRC |
-| --- | --- | --- | --- | --- | --- | --- |
-| `tls_ingress` (port 0) | +455.2 ps | +36.7 ps | 13,598 | 1,736.3 | 45.7% | 0 |
-| `tls_pm` | +367.1 ps | +38.4 ps | 2,028 | 227.7 | 48.2% | 0 |
+| Unit | Setup WC | Hold WC | Setup BC | Hold BC | Cells | Area (um2) | Utilization | Router DRC |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `tls_pm` | +367.1 ps | +1.3 ps | +578.3 ps | +38.4 ps | 2,028 | 227.7 | 48.2% | 0 |
+| `tls_ingress` (port 0) | +455.2 ps | +17.9 ps | +620.9 ps | +36.7 ps | 13,598 | 1,736.3 | 45.7% | 0 |
+| `tls_msg` | +160.4 ps | +32.3 ps | +469.3 ps | +37.5 ps | 8,543 | 642.2 | 2.9% | 0 |
+
+The other units are in the known issues.
 
 ## Repository
 
@@ -177,33 +186,26 @@ Outside continuous integration:
 
 | Target | What it does |
 | --- | --- |
-| `make coverage` | the whole regression with Verilator line, branch and covergroup coverage, merged and checked against the exclusion list |
+| `make coverage` | the whole regression with Verilator line, branch and covergroup coverage, merged and checked against the exclusion list, and the count of every cover window |
+| `make formal-long` | the unbounded proofs of the ordering queue by k-induction (`prove_fifo` 337 s, `prove_unlink` 311 s, `prove_hold` 1,328 s; `prove_pass` undecided) |
 | `make model` | the Murphi models with rumur (`apt-get install rumur`) |
 | `make synth` | synthesis and timing of the default build with OpenROAD-flow-scripts (`FLOW_HOME`) |
 | `make pnr` | place and route of the default build's units one at a time (`PNR_UNITS`), and a table of their slack, size and router DRC |
-| `make gate` | the synthesized netlist from unknown state in Icarus through reset |
+| `make gate` | the synthesized netlist from unknown state in Icarus through reset and a short traffic test (`GATE_NETLIST` names another netlist); 97 s to build and 232 s to run |
 
 ## Known issues
 
-* `reset_held_route` and `reset_held_peer` (eight runs, listed as known
-  failures) no longer reach their case. They filled the spare entries with
-  failed TLPs behind a blocked head, which are now unlinked and freed at
-  once. Their stimulus must hold the spares with failed requests that
-  egresses have already taken at stalled links.
 * Non-posted requests that fail after their first beat was offered, at
   links that hold `tx_ready` low, can hold more than the four spare entries
-  of a port, and receive then waits for those links to move.
-* A request popped by a drain while it is still arriving, then failing, is
-  released without a UR (design review, unlink table, row 3). No top-level
-  test reaches that case.
-* `reset_poison_np` passes, but the fault it was written for (a non-posted
-  request that ends poisoned after its first word was offered releasing the
-  next held request early) was found already handled by reading the RTL,
-  and the ports cannot show whether the test reaches that window.
-* Take-time routing review (design review): the word 0 held in a
-  downstream port's width converter (row 1) has no top-level test yet, and
-  `reset_held_upsize` is being written for it. Rows 2 to 7 were settled in
-  the specification or the notes, and no test checks them yet.
+  of a port. Receive then waits for those links to move, and so can the
+  drain of another port whose TLP waits behind them, with its
+  `fc_init_ready` (interface specification, Resets).
+* Take-time routing review (design review): `reset_held_upsize` passes
+  with and without the width converter's record of the open ports, so no
+  test fails without that record (row 1). Rows 2 to 7 were settled in the
+  specification or the notes, and no test checks them. The outcome of row
+  4 (a TLP port 0 took before a Secondary Bus Reset condition appeared) was
+  read from the RTL and not seen in a run.
 * An INTx change reaches the message unit two cycles after egress 0 has
   consumed the downstream message, so a change consumed in the two cycles
   before a grant counts as coming after it.
@@ -214,38 +216,55 @@ Outside continuous integration:
   of line rate at that round trip.
 * The chunk tables are held in flops (about 28 kbit in the default build,
   55 kbit at MPS 512 and 46 kbit with eight downstream ports).
-* An owed credit update is tested only from L0s, because a port that holds
-  a TLP is not idle for L1.
+* An owed credit update of the switch is tested only from L0s, because a
+  port that holds a TLP is not idle for L1.
 * The six fault runs of the PME_TO_Ack model have top-level tests only
-  where the design review's last tables name one. The three same-cycle
-  points of that model are reached by sweeps (`pme_take_reset`,
-  `pme_ack_link`, `pme_marker_copy`), and near those points the reference
-  model accepts either outcome the specification allows.
-* Proofs: the ordering-queue and credit-counter proofs are bounded at 6
-  steps (abc bmc3). abc pdr ran 7 to 14 minutes on them and k-induction 5
-  minutes without a result, so the target stays missed with that depth.
-  Only L1 coordination is proved unbounded. The proofs leave out more than
-  two sources, broadcast masks, the unlink of failed TLPs, an IDO table of
-  more than one row, `tls_credit_track`, the PME_TO_Ack collection and the
-  routing time before `tls_pm`.
-* Coverage was measured before the unlink, the staged MSI refresh, the
-  reset open flag and this round's tests were merged (verification
-  document, Coverage). 56 functional bins were unhit then, among them links
-  going down in L0s, L1 or during a power request, whole-switch resets in
-  several traffic phases and I/O toward port 0.
-* Synthesis and layout: `make synth` has not finished on this round's RTL,
-  so the synthesis table is of older RTL and the open flag's removal of the
-  reset-net paths is unconfirmed. Of the units, only `tls_ingress` (port 0)
-  and `tls_pm` have been laid out. `tls_order` (port 1) stopped in clock
-  tree synthesis (the resizer's buffer limit), `tls_msg` and `tls_cfg`
-  first stopped at pin placement (since given a lower utilization),
-  `tls_xbar` (87,163 cells) is too large for one run, and the downstream
-  `tls_credit` and the rest were not run to the end. `make gate` has not
-  been run.
+  where the design review's last tables name one. Near the model's
+  same-cycle points the reference model accepts either outcome the
+  specification allows.
+* `reset_core_phase` lowers the core reset on a rising edge, because the
+  coverage monitor notices a power-on reset only at the next falling edge.
+* Proofs: `order-pass` (the passing rules of the ordering queue) is
+  undecided without a bound. Its induction step ran 25 minutes with every
+  invariant asserted and 22 minutes in its final form without a result, so
+  `make formal-long` fails on it, and in `make formal` it stays bounded at
+  6 steps, short of the 12 steps that fill every entry of both sources,
+  unlink one and drain them (a seventh step of `order-hold` took 212 s).
+  `credit-partner` is bounded at 6 steps after two attempts at k-induction
+  and one with abc pdr. The invariants of the unbounded tasks have no
+  deliberate test bugs and no SVA twins. `make formal-long` has not been
+  run end to end (its tasks were run one at a time). The proofs leave out
+  more than two sources, an IDO table of more than one row,
+  `tls_credit_track`, the PME_TO_Ack collection and the routing time before
+  `tls_pm`.
+* Synthesis: the table comes from the RTL before the routing by the ports
+  open at the take. `make gate` ran on that netlist, with the default build
+  only and without resets in mid-traffic, errors, power states or
+  messages. Two assertions (`a_addr_in_range` in `tls_ram_1p`,
+  `a_last_in_range` in `tls_xbar_sched`) fail at the first clock edge under
+  random initial state in the gate testbench's RTL run while the reset is
+  still low, so that run masks them for two cycles, as the regression does.
+* Layout: only `tls_pm`, `tls_ingress` (port 0) and `tls_msg` have
+  finished. `tls_credit` of port 1 (66,555 cells) misses after two
+  attempts: the first stopped in clock tree synthesis (two clock buffers
+  could not be placed), and the second, with the repair hook, ended hold
+  repair unable to repair, at -240.8 ps (estimated after placement) into
+  `marker_due_q`. `tls_order` (port 1) and `tls_cfg` stopped at the
+  resizer's hold buffer limit in their first attempt (-277.6 ps and -200.5
+  ps on input and macro write data paths), passed clock tree synthesis and
+  global routing with no setup violation in their second, and had not
+  finished routing at this writing. `tls_xbar_egress` (port 1, 15,198
+  cells) passed global routing with no setup violation and had not been
+  routed, and `tls_credit_track` (port 0) had not been placed. The whole
+  `tls_xbar`, port 0's `tls_credit` and its `tls_credit_store` (about
+  88,000 cells) were not run, because they need more memory than these
+  machines have. Hold misses on input paths come from port budgets timed
+  from the ideal clock while a unit's flops sit at the end of its clock
+  tree, which the repair hook answers with hold buffers. The flow also
+  warns that the BC arcs of the XOR and XNOR cells do not match the WC
+  ones (STA-1111), which may leave those arcs untimed at BC.
 * Mutants m03 and m13 survive and are waived as equivalent, and m15
   survives and is proved equivalent at the ports its handshakes qualify
-  (reasons and proof in `dv/mutants`). The other 67 of the 70 are killed.
-* Continuous integration misses its ten-minute aim. The last `.ci/run` on a
-  fresh clone took 4215 s on the 8-core machine while synthesis and two
-  layouts ran beside it. Nearly all of its time is compiling the 78
-  Verilator models, 70 of them mutants.
+  (reasons and proof in `dv/mutants`). The mutant table has no row in the
+  RTL added this round (the take-time routing and the cover windows).
+* @CIISSUE@
