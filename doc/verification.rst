@@ -1307,8 +1307,10 @@ every hole and exclusion with its hit count, are written to
 Continuous integration time
 ---------------------------
 
-Continuous integration (``.ci/run``) runs ``make lint elab test mutants`` on
-a fresh clone with an empty compiler cache. We aim at ten minutes.
+Continuous integration (``.ci/run``) runs ``make lint elab test mutants
+formal`` on a fresh clone with an empty compiler cache. Now that every unit
+runs at the top level, we aim at half an hour on 8 cores, and a later
+machine may have only 2.
 
 Every target of one make shares ``JOBS`` slots (every core unless set), and
 make's jobserver hands them out. The regression and mutant scripts take a
@@ -1403,7 +1405,8 @@ failures, and the cocotb test passed. In the second run the compiler cache
 hit 1781 of 2949 compiles, and the mutant target killed 27 mutants, proved
 m15 equivalent and waived m03 and m13, as the table and its waivers expect.
 
-Ten minutes is not reached. The best figure is the second run's 3868 s
+Those runs missed the ten-minute aim that held before every unit ran at the
+top level. The best figure was the second run's 3868 s
 (64 minutes) for the whole of ``make lint elab test mutants`` in three
 slots, against more than 3553 s for the first run without its mutants. The
 time still goes into compiling Verilator models. 1168 of the 2949 compiles
@@ -1416,12 +1419,14 @@ missed took about four. Because the jobserver keeps every slot busy to the
 end, more cores should shorten the run about in proportion, but we have not
 measured a run with every core of an idle machine.
 
-The full ``.ci/run`` on a fresh clone of the merged tree (every core,
-``JOBS=8``, empty home folder and compiler cache) took 1798 s, about 30
-minutes, while a synthesis run on two cores and two other testbench builds
-shared the machine. A later run, with only a synthesis run on two cores
-beside it, took 892 s, about 15 minutes, and the run of the final tree,
-with synthesis on four cores beside it, 1156 s. All three passed lint,
-elaboration, both unit testbenches, every regression run (173, then 181),
-the cocotb test (5 of 5) and every mutant row. The ten-minute aim is not met.
-Compiling the 38 Verilator models remains the largest share, as above.
+The ``.ci/run`` of this release, on a fresh clone with an empty home folder
+and compiler cache, passed in 4297 s: lint and elaboration clean, both unit
+testbenches, 274 regression runs with no failure, the cocotb test (5 of 5),
+every proof, the random run and the 22 deliberate test bugs of ``make
+formal``, and the 70 mutant rows (67 killed, m15 proved equivalent, m03 and
+m13 waived). A coverage run, a synthesis run and a layout shared the 8-core
+machine, and memory ran out for about 20 minutes of the run, so the figure
+does not show whether half an hour is met on an idle machine. The
+continuous integration run of the previous landing, with 234 regression
+runs, took 1751 s. Compiling the Verilator models remains the largest
+share, as above.

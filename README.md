@@ -109,7 +109,7 @@ ordering queues. Runs that still fail are in the known issues.
 | RTL line coverage over the regression | 90% | 99.7% (1542 of 1547 measured lines), branches 99.3% (667 of 672) | `make coverage` |
 | functional cover bins | 90% | 100% (816 of 816), and every cover window hit | `make coverage` |
 | proofs of the ordering queue, credit counters and L1 coordination | unbounded | unbounded: L1 coordination (abc pdr), receive credit counters (k-induction, in `make formal`), ordering lists, unlink and hold rules (k-induction, `make formal-long`). Bounded at 6 steps: the ordering pass rules (undecided unbounded) and the partner credit counters. 22 deliberate test bugs each fail their proof | `make formal`, `make formal-long` |
-| mutants, each against the test in its row | every one killed, at most two waived | @MUTANTS@ | `make mutants` |
+| mutants, each against the test in its row | every one killed, at most two waived | 70 rows: 67 killed, 1 proved equivalent, 2 waived | `make mutants` |
 | synthesized netlist from unknown state, through reset and a short traffic test | passes | passes (netlist of the RTL before the take-time routing) | `make gate` |
 
 The coverage figures come from a run of this release's RTL with every test
@@ -119,15 +119,16 @@ Synthesis of the default build for ASAP7 at 533 MHz (`make synth`, before
 placement, ideal clocks). The run was made on the RTL before the routing by
 the ports open at the take (`tls_ingress`, `tls_xbar_upsize`,
 `tls_switch`), which adds a few registers per port. A second run on the
-later RTL was stopped when the machine ran short of memory, so those
-changes have not been synthesized.
+later RTL was stopped when the machine ran short of memory, and a run on
+the release RTL was still in technology mapping when this was written, so
+those changes have not been synthesized.
 
 | Figure | Value |
 | --- | --- |
 | cells | 637,638 |
 | macros | 106 (22 fakeram7_256x256, 84 fakeregfile_128x64) |
-| worst setup slack, slow corner | +75.5 ps (an input path, port 4 `dn_req_i` to egress 4's arbiter, 25 levels). No path starts at the reset net |
-| worst register-to-register setup slack by unit | +128.5 ps (`tls_credit`, into a macro address), +148.0 ps (`tls_order`) |
+| worst setup slack, slow corner | +75.5 ps (an input path, port 4 `dn_req_i` to egress 4's arbiter, 25 levels), and a total negative setup slack of 0 |
+| worst setup slack of the next units | +128.5 ps (`tls_credit`, into a macro address), +148.0 ps (`tls_order`) |
 | worst hold slack, fast corner | -1.4 ps (flop outputs straight into macro write data, before hold repair) |
 
 Layout of single units of the default build (`make pnr PNR_UNITS=<unit>`,
@@ -267,4 +268,10 @@ Outside continuous integration:
   survives and is proved equivalent at the ports its handshakes qualify
   (reasons and proof in `dv/mutants`). The mutant table has no row in the
   RTL added this round (the take-time routing and the cover windows).
-* @CIISSUE@
+* Continuous integration aims at half an hour on 8 cores. The last
+  `.ci/run` on a fresh clone with an empty home folder passed in 4297 s (72
+  minutes), while a coverage run, a synthesis run and a layout shared the
+  8-core machine and memory ran out for about 20 minutes of it, so it does
+  not show whether the aim is met on an idle machine. The continuous
+  integration run of the previous landing took 1751 s. Nearly all of the
+  time is compiling Verilator models, 70 of them for mutants.
