@@ -43,6 +43,24 @@ module tls_fv_order
 
   localparam tls_cfg_t CFG = proof_cfg();
 
+  // LINK OF A FORWARDED TLP
+  function automatic tls_link_t forward_link(int unsigned src, logic [IDX_W-1:0] entry, logic here,
+                                             logic other, logic [1:0] cls, logic ro, logic ido,
+                                             logic id);
+    tls_link_t link_word;
+    link_word = '0;
+    link_word.src = tls_port_t'(src);
+    link_word.entry = tls_entry_t'(entry);
+    link_word.egress_mask[PORT] = here;
+    link_word.egress_mask[1-PORT] = other;
+    link_word.info.action = ACT_FORWARD;
+    link_word.info.cls = tls_class_e'(cls);
+    link_word.info.ro = ro;
+    link_word.info.ido = ido;
+    link_word.info.ido_id = tls_id_t'(id);
+    return link_word;
+  endfunction
+
   // SHADOW OF EVERY ENTRY
   logic [NUM_SRC-1:0][ENTRIES-1:0] queued_q;
   logic [NUM_SRC-1:0][ENTRIES-1:0][1:0] cls_q;
@@ -89,18 +107,8 @@ module tls_fv_order
         (32'(link_entry_i[s]) < ENTRIES) && !unlink_valid[s] &&
         !(link_here_i[s] && busy);
 
-    always_comb begin
-      link[s] = '0;
-      link[s].src = tls_port_t'(s);
-      link[s].entry = tls_entry_t'(link_entry_i[s]);
-      link[s].egress_mask[PORT] = link_here_i[s];
-      link[s].egress_mask[1-PORT] = link_other_i[s];
-      link[s].info.action = ACT_FORWARD;
-      link[s].info.cls = tls_class_e'(link_cls_i[s]);
-      link[s].info.ro = link_ro_i[s];
-      link[s].info.ido = link_ido_i[s];
-      link[s].info.ido_id = tls_id_t'(link_id_i[s]);
-    end
+    assign link[s] = forward_link(s, link_entry_i[s], link_here_i[s], link_other_i[s],
+                                  link_cls_i[s], link_ro_i[s], link_ido_i[s], link_id_i[s]);
   end
 
   always_comb begin
@@ -157,18 +165,8 @@ module tls_fv_order
   end
 
   for (genvar s = 0; s < NUM_SRC; s++) begin : g_open
-    always_comb begin
-      open_link[s] = '0;
-      open_link[s].src = tls_port_t'(s);
-      open_link[s].entry = tls_entry_t'(open_entry_q[s]);
-      open_link[s].egress_mask[PORT] = open_here_q[s];
-      open_link[s].egress_mask[1-PORT] = open_other_q[s];
-      open_link[s].info.action = ACT_FORWARD;
-      open_link[s].info.cls = tls_class_e'(open_cls_q[s]);
-      open_link[s].info.ro = open_ro_q[s];
-      open_link[s].info.ido = open_ido_q[s];
-      open_link[s].info.ido_id = tls_id_t'(open_id_q[s]);
-    end
+    assign open_link[s] = forward_link(s, open_entry_q[s], open_here_q[s], open_other_q[s],
+                                       open_cls_q[s], open_ro_q[s], open_ido_q[s], open_id_q[s]);
   end
 
   // DUT
