@@ -356,13 +356,11 @@ module tls_ingress
   // stage 3. A word 0 can wait in the pipeline behind a TLP that has no room in the buffer for
   // as long as the buffer stays full, and a port that was reset meanwhile must still see it
   // as routed before its reset, so that its drain drops it.
-  localparam int unsigned UNROUTED_W = $clog2(PIPE_DEPTH + 1);
-
   logic [NUM_PORTS-1:0] s1_live_q;
   logic [NUM_PORTS-1:0] s2_live_q;
   logic in_first;
   logic route_first;
-  logic [NUM_PORTS-1:0][UNROUTED_W-1:0] unrouted_q;  // word 0s before stage 3, per open port
+  logic [NUM_PORTS-1:0][PIPE_CNT_W-1:0] unrouted_q;  // word 0s before stage 3, per open port
   logic [NUM_PORTS-1:0] unrouted_any;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
