@@ -1,7 +1,7 @@
 Verification
 ============
 
-The switch is verified against its interface specification by one
+The switch is checked against its interface specification by one
 transaction-level reference model and a module-based SystemVerilog
 testbench. The model and the tests were written from the specification and
 the top's ports alone. Where the design and the specification disagreed, the
@@ -435,6 +435,24 @@ power_link_down       each downstream link going down in L0s, in L1, and with
                       an L0s or an L1 request that its partner answers only
                       after 200 cycles, then back with a write from the
                       device in its first cycle and traffic both ways
+malformed             header checks from port 0 and port 1: payload above
+                      Max_Payload_Size, byte enables and I/O fields, message
+                      routing 110, lengths that disagree with the header; each
+                      is dropped and logged and traffic continues
+window_move           a downstream memory window moved while the root and the
+                      endpoints keep writing; a read of the old window gets
+                      UR, and the new window and the restored one forward
+d3hot                 a bridge in D3hot: memory requests through it both ways
+                      get UR, configuration and PM_PME pass, and traffic
+                      resumes in D0
+intx_pulse            an INTx assert and deassert pair sent behind writes the
+                      root holds back, so the upstream wire changes twice
+acs                   ACS source validation (completer abort for a foreign
+                      requester bus) and peer request and completion
+                      redirects to the root at one downstream bridge
+rx_err_tail           a one-beat write with the RX error flag right behind a
+                      max-payload write from port 0, so its verdict arrives
+                      while the long write is still passing cut-through
 ====================  ==========================================================
 
 Each reset test sends a request in the first cycle the port accepts after
@@ -494,9 +512,11 @@ of the specification (Power management, Wake and exit).
 ``dv/tests/cases/regression.list`` gives the seeds and builds of every run.
 The main tests run in the default build and with two downstream ports.
 Smoke, enumeration and random traffic also run with eight downstream ports
-and with 128-byte and 512-byte payloads. The wake tests other than
-``wake_credit``, ``pme_ack_link`` and ``pme_join_answer`` also run with eight
-downstream ports. ``reset_held_route``, ``reset_held_peer`` and ``reset_held_more`` run only
+and with 128-byte and 512-byte payloads. With eight downstream ports the
+list also runs ``throughput``, ``wake_traffic``, ``wake_up_link``,
+``pme_ack_link``, ``pme_join_answer``, ``fail_bcast_early``,
+``bcast_poison`` and ``reset_rx_drain``. ``reset_held_route``,
+``reset_held_peer``, ``reset_held_more`` and ``reset_held_upsize`` run only
 with eight downstream ports, where their case exists.
 
 Power figures
@@ -514,22 +534,24 @@ Figure                                 Target       Measured                    
 idle ports' clock enables off, one     at least     100% on every idle port (N = 4      clock_gate
 downstream port at half load           95%          and N = 2)
 upstream L1 request after the switch   within 32    worst 24 cycles with ASPM L1 on     up_l1
-goes idle                              cycles       port 0, 31 with L0s and L1
+goes idle                              cycles       port 0, 29 with L0s and L1 (28
+                                                    with N = 2)
 ``pm_exit`` after a TLP's first 256    within 12    worst 7 cycles from L0s and from    wake_traffic
 bits reach a sleeping egress           cycles       L1 (N = 8, 4 and 2)
-port 0's ``pm_exit`` after a           12 cycles,   worst 1 cycle (N = 8, 4 and 2)      wake_up_link
-downstream link leaves L1              not stated
-``pm_exit`` after an owed credit       12 cycles,   worst 3 cycles at a downstream      wake_credit
-update, from the TLP's last beat       not stated   port; port 0 within 0 cycles in
-                                                    9 of 10 passes, no ``pm_exit`` in
-                                                    one pass with N = 4
+port 0's ``pm_exit`` after a           within 12    worst 1 cycle (N = 8, 4 and 2)      wake_up_link
+downstream link leaves L1              cycles
+``pm_exit`` after an owed credit       within 12    worst 3 cycles after the freeing    wake_credit
+update, from the freeing TLP's last    cycles of    TLP's last beat at a downstream
+beat                                   the return   port; port 0 asserts it 2 cycles
+                                                    before that beat leaves
 =====================================  ===========  ==================================  ==========
 
+The figures are those of the regression runs at the release RTL (N = 4 with
+seeds alpha and bravo, N = 2 with seed delta).
+
 The busy ports' enables were off for 17.6% (port 1) and 23.5% (port 0) of the
-cycles. With L0s also enabled on port 0 the worst upstream L1 figure came
-within one cycle of the target (31 cycles in the default build, 28 with two
-downstream ports), and an earlier run of the same test reached 32, so the
-margin is small.
+cycles. With L0s also enabled on port 0 the worst upstream L1 figure is 29
+cycles against the target of 32, so the margin is three cycles.
 
 The error and interrupt tests count the messages the root receives, by
 requester ID and code, and compare them with what the register section and
@@ -593,7 +615,11 @@ cocotb
 models on the downstream ports through a thin TLP adapter. The root complex
 enumerates the hierarchy, the test compares the bus numbers and windows read
 back from the bridges with a prediction written from the specification's
-topology, and memory writes and reads reach every endpoint.
+topology, and memory writes and reads reach every endpoint. The bus numbers
+and windows are chosen by the root complex's enumeration, which the
+SystemVerilog reference model does not run, so that prediction stands in
+for the model here: it walks the same topology in cocotbext-pcie's order and
+window alignment.
 
 Gate-level run
 --------------
@@ -997,8 +1023,10 @@ the cycle watchdog. A build error or a wall-clock timeout is no kill.
 
 ``scripts/mutants.py draw`` picks the lines with ``shuf`` and the random
 source ``dv/mutants/draw.seed``, and gives each line the first fault of a
-fixed list of operators that applies to it. Each unit's share is half control
-logic and half data. Later draws only add rows. The first draw took thirty
+fixed list of operators that applies to it, and keeps the kinds close to
+half control logic and half data. Later draws only add rows. The table holds
+37 control and 33 data rows (per unit from 3 and 3 in ``tls_pm`` to 9 and 6
+in ``tls_credit``). The first draw took thirty
 rows across the seven units. The second added forty with
 ``--min-per-file 2``, which first tops up every file of a unit (and of the
 top level, ``tls_switch``) to two rows, one of each kind where the file has
