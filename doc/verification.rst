@@ -1042,7 +1042,12 @@ m15 survives and is proved equivalent by ``dv/mutants/proofs/m15``: a
 SymbiYosys miter of the downsizer and its mutated copy, which compares every
 output the handshakes qualify (the transmit fields only while
 ``out_valid_o`` is high) and passes with ``abc pdr``. The script runs such a
-proof for a row that has one and survives its test. Rows whose line the RTL
+proof for a row that has one and survives its test. We tried eqy on m15
+first. The fault changes the reset value of ``upper_q``, and eqy proves
+matched state without a reset state, so it fails on ``upper_q`` and, with
+that register left unmatched, on four partitions whose difference lies only
+in states unreachable from reset or in data while ``out_valid_o`` is low.
+A proof from reset is needed, so the miter stays. Rows whose line the RTL
 no longer holds have left the table and newer draws take their place (m32,
 m34 and m35, and m76 for m50, whose line the unlink of failed TLPs
 rewrote). m67's reset branch moved down ``tls_msg.sv`` and is not the only
