@@ -7,11 +7,14 @@ covered the original architecture, the second added cases found by reading
 it again, and the third reviewed the revised plan (fixed credits, per-egress
 next-pointer stores, deferred error handling). Every fault below was shown
 with a failing case. The last column names the test, model run or check that
-covers it today. "None yet" means the fix is in the design but no test would
-fail without it, and such rows are also in the README's known issues.
+reaches the failing case, and where a test reaches only part of it, which
+part. "No test" and "none yet" mean that no test aims at the case, so none
+would fail without the fix, and such rows are known issues.
 
 Tests are top-level tests of ``dv/tests/cases/regression.list`` unless they
-name a unit testbench or a Murphi model.
+name a unit testbench, a Murphi model, an RTL assertion (``a_``) or a cover
+window (``c_``). Random tests reach a case only by chance, so a row that names
+one alone has no test aimed at it.
 
 Original plan
 -------------
@@ -19,34 +22,45 @@ Original plan
 ==  ==========================================================  ========  ================================================  =========================
 #   Failing case                                                Severity  Fix                                               Covered by
 ==  ==========================================================  ========  ================================================  =========================
-1   TLPs to an empty bay queue at a down port forever and use   serious   TLPs for a down or resetting port end at          reset_link_down, ur
-    up the upstream credits                                               ingress, and a down port's egress keeps draining
-2   PME_Turn_Off overtakes a posted write queued for the same   serious   PME_Turn_Off travels through port 0's posted      power (PME_Turn_Off after
-    port, so the gathered PME_TO_Ack can precede the write                lists like any broadcast                          writes), no ordering check
-                                                                                                                            of the acknowledgement yet
-3   A cut-through TLP that fails on its last beat consumes      serious   a poisoned end refunds the egress credits, and    rx_err
-    partner credits for good and is counted twice at ingress              a discarded copy leaves the received count
-4   A discarded write waiting at a blocked egress holds its     serious   linked-list queues over header entries with       rx_err, tb_tls_credit
-    queue slot, so its replay overflows the queue                         spare entries, aborted heads dropped at once
-5   Credits re-advertised after a port reset while old          serious   no InitFC-ready and no receive until every old    reset_link_down,
-    entries are still buffered overflow the buffer                        entry is released                                 reset_sbr, tb_tls_credit
-6   Writes left in a sleeping port's buffer leave a credit      serious   L1 needs an empty ingress buffer, and an owed     power
-    update pending that nothing wakes                                     credit update wakes the port
-7   A read behind a stream of writes starves                    serious   class rotation over P, Cpl and NP                 order_np
+1   TLPs to an empty bay queue at a down port forever and use   serious   TLPs for a down or resetting port end at          reset_link_down,
+    up the upstream credits                                               ingress, and a down port's egress keeps draining  pme_reset_window (a read
+                                                                                                                            for a port that is not
+                                                                                                                            live gets UR)
+2   PME_Turn_Off overtakes a posted write queued for the same   serious   PME_Turn_Off travels through port 0's posted      pme_join_answer, msg
+    port, so the gathered PME_TO_Ack can precede the write                lists like any broadcast                          (writes queued ahead of
+                                                                                                                            the copy, which the
+                                                                                                                            scoreboard orders)
+3   A cut-through TLP that fails on its last beat consumes      serious   a poisoned end refunds the egress credits, and    rx_err (received count),
+    partner credits for good and is counted twice at ingress              a discarded copy leaves the received count        ct_err (partner credits
+                                                                                                                            after a poisoned end)
+4   A discarded write waiting at a blocked egress holds its     serious   linked-list queues over header entries with       fail_np_head, rx_err,
+    queue slot, so its replay overflows the queue                         spare entries, aborted heads dropped at once      tb_tls_credit
+5   Credits re-advertised after a port reset while old          serious   no InitFC-ready and no receive until every old    tb_tls_credit (no opening
+    entries are still buffered overflow the buffer                        entry is released                                 with old entries),
+                                                                                                                            reset_source_down
+6   Writes left in a sleeping port's buffer leave a credit      serious   L1 needs an empty ingress buffer, and an owed     wake_credit (an update
+    update pending that nothing wakes                                     credit update wakes the port                      owed from L0s); no test
+                                                                                                                            aims at L1
+7   A read behind a stream of writes starves                    serious   class rotation over P, Cpl and NP                 no test (order_np holds
+                                                                                                                            reads by credits, not
+                                                                                                                            behind a write stream)
 8   Static credits cover about half of a 1 us round trip        serious   replaced by fixed credits per type sized for a 1  credit_rtt
                                                                           us round trip (Revised buffer)
 9   A port reset acts on INTx and PME_TO_Ack at once and lets   serious   a reset marker in the port's posted list          intx_reset, pme_reset
     them pass the port's queued writes                                    applies them in order
-10  The downstream writer starves readers of its own buffer     serious   readers have priority at downstream ports,        throughput (upstream
-                                                                          with a holding register for the writer            egress), tb_tls_credit
-11  The last active port's L1 entry leaves too little of the    serious   the upstream timer runs from switch idle in       power (worst 19 cycles)
-    32-cycle budget                                                       parallel with the downstream timers
+10  The downstream writer starves readers of its own buffer     serious   readers have priority at downstream ports,        upstream_rate,
+                                                                          with a holding register for the writer            tb_tls_credit
+11  The last active port's L1 entry leaves too little of the    serious   the upstream timer runs from switch idle in       up_l1, power (upstream L1
+    32-cycle budget                                                       parallel with the downstream timers               at most 32 cycles after
+                                                                                                                            idle)
 12  Latency budget missed two stages                            minor     recounted at 12 and 14 cycles                     latency
 13  Queues sized to credits need 31k to 107k flops              minor     linked lists over header entries                  tb_tls_order
-14  The 128-byte build needs more header entries than fixed     minor     header stores sized from the configuration        smoke, enum and random
-    stores hold                                                           struct                                            at n4_mps128
-15  A one-word TLP from one queue needs three cycles            minor     next head prefetched                              tb_tls_order (one pop
-                                                                                                                            every cycle per list)
+14  The 128-byte build needs more header entries than fixed     minor     header stores sized from the configuration        smoke, enum, random,
+    stores hold                                                           struct                                            overflow_p and credit_rtt
+                                                                                                                            at n4_mps128
+15  A one-word TLP from one queue needs three cycles            minor     next head prefetched                              tb_tls_order (successor
+                                                                                                                            at the head the cycle
+                                                                                                                            after a pop)
 ==  ==========================================================  ========  ================================================  =========================
 
 Second reading
@@ -55,13 +69,16 @@ Second reading
 ==  ==========================================================  ========  ================================================  =========================
 #   Failing case                                                Severity  Fix                                               Covered by
 ==  ==========================================================  ========  ================================================  =========================
-1   An IDO completion waits only for writes of the host's ID    serious   a completion's IDO key is its completer ID,       order_msg model,
-    and passes its own device's earlier write                             looked up among the requester IDs of earlier P    tb_tls_order
+1   An IDO completion waits only for writes of the host's ID    serious   a completion's IDO key is its completer ID,       random tests only (the
+    and passes its own device's earlier write                             looked up among the requester IDs of earlier P    scoreboard keys IDO
+                                                                                                                            completions by completer
+                                                                                                                            ID)
 2   Three egresses reading one downstream buffer keep a bank    serious   a word that waited one cycle is written with      tb_tls_credit
     busy, and the holding register is overrun                             priority and the read retries
-3   A bit error in a header is logged as malformed, and the     serious   logging, answers and credit return of a dropped   rx_err
-    replay rule conflicts with the credit return                          TLP wait for its last beat, and a TLP with the
-                                                                          RX error flag is discarded silently
+3   A bit error in a header is logged as malformed, and the     serious   logging, answers and credit return of a dropped   rx_err (replays and
+    replay rule conflicts with the credit return                          TLP wait for its last beat, and a TLP with the    credits); no test ends a
+                                                                          RX error flag is discarded silently               malformed header with the
+                                                                                                                            flag
 4   Loans stay with an idle type and starve the active one,     serious   loans removed, fixed credits per type             tb_tls_credit (credits
     and credits never return to their advertised values                                                                     back at idle)
 5   Slots of Max_Payload_Size leave half the buffer unused for  serious   built later: payload in 64-byte chunks from one   credit_rtt, tb_tls_credit
@@ -78,26 +95,36 @@ Revised plan
 #   Failing case                                                Severity  Fix                                               Covered by
 ==  ==========================================================  ========  ================================================  =========================
 1   A TLP that arrives longer than its header says leaves       serious   the last word of an entry is read only after      tb_tls_credit (long
-    clean and is released before its last beat                            the ingress finished it, and words past the       TLPs)
-                                                                          length are not written
+    clean and is released before its last beat                            the ingress finished it, and words past the       TLPs), ct_err (a beat and
+                                                                          length are not written                            two dwords long)
 2   Failed copies and digest-carrying atomics take more slots   serious   spare slots, NP data credits equal to NP slots,   tb_tls_credit (out of
-    than header credits bound                                             receive stalls when no entry or slot is free      slots and entries)
-3   A port reset during reception leaves an egress waiting for  serious   the buffer ends the open entry as failed, and     reset_link_down
-    the rest of a cut-through TLP                                         complete TLPs drain before the clear
+    than header credits bound                                             receive stalls when no entry or slot is free      slots and entries),
+                                                                                                                            fail_np_head (atomics
+                                                                                                                            with digests)
+3   A port reset during reception leaves an egress waiting for  serious   the buffer ends the open entry as failed, and     tb_tls_credit (open entry
+    the rest of a cut-through TLP                                         complete TLPs drain before the clear              failed at a port reset),
+                                                                                                                            reset_rx_drain; no
+                                                                                                                            top-level test aims at a
+                                                                                                                            TLP in reception
 4   NP requests queued for a port that resets get no            serious   built later: a UR completion for each, relinked   reset_np, reset_cut_np
     completion                                                            into its source's completion list (Port reset
                                                                           answers below)
-5   A TLP starts while an L1 request is outstanding and sits    serious   the egress is held from the request until the     power, power_refuse
-    half sent in L1                                                       answer, and work arriving meanwhile is held
+5   A TLP starts while an L1 request is outstanding and sits    serious   the egress is held from the request until the     l1_race (TLPs sent into
+    half sent in L1                                                       answer, and work arriving meanwhile is held       an outstanding L1
+                                                                                                                            request), power_refuse
 6   An egress lock survives a port reset                        serious   a port reset clears the lock                      locked
-7   A TLP behind a configuration write is routed with the old   serious   words behind a configuration request wait ahead   cfg
-    registers                                                             of the routing stage until the answer
+7   A TLP behind a configuration write is routed with the old   serious   words behind a configuration request wait ahead   reset_port_pulse (reads
+    registers                                                             of the routing stage until the answer             right behind the
+                                                                                                                            Secondary Bus Reset
+                                                                                                                            writes), pme_reset_race
 8   A configuration write that ends with the RX error flag is   serious   configuration requests are issued only for        cfg_rx_err
     applied                                                               requests without the flag
 9   Six-bit received data credits lose the credits of long      serious   received credits counted in 9 bits                tb_tls_credit
     malformed TLPs
-10  The arbiter picks a source before checking credits, so a    serious   only sources with an eligible head that passes    order_np
-    blocked request of one source holds another's writes                  the credit check compete
+10  The arbiter picks a source before checking credits, so a    serious   only sources with an eligible head that passes    order_np (one source
+    blocked request of one source holds another's writes                  the credit check compete                          only); no test checks
+                                                                                                                            another source's writes
+                                                                                                                            at that egress
 11  Cut-through from a slower port cannot keep the transmit     serious   the transmit stream may have idle cycles inside   latency, mem_up
     stream unbroken inside a TLP                                          a TLP, as the receive stream may
 12  Fixed per-type credits cover about half of a 1 us round     serious   resolved by the revised buffer below, with fixed  credit_rtt (not 64-byte
@@ -127,27 +154,33 @@ again before its RTL was written.
     misses chunks allocated later and reads stale indices                 every payload read, after the word is written    word behind the writer)
 4   Discarded copies wait in their queues until they reach the  serious   partly: a one-word TLP with the RX error flag    tb_tls_credit (spare
     head, so repeated errors behind a blocked non-posted head             is never linked, and receive stalls safely at    entries and chunks run
-    use up the spares and stall posted traffic to other ports             a first word when spares run out. Unlinking an   out), fail_np_head (ten
-                                                                          unstarted failed tail from its queues is not     discarded copies behind a
-                                                                          built                                            held read, posted writes
-                                                                                                                           pass)
+    use up the spares and stall posted traffic to other ports             a first word when spares run out. Unlinking an   out, unlink run),
+                                                                          unstarted failed tail from its queues was        fail_np_head (ten
+                                                                          built later (Unlink of failed TLPs)              discarded copies behind a
+                                                                                                                           held read, posted writes
+                                                                                                                           pass), fail_len_early
 5   A garbled header that later carries the RX error flag is    serious   none needed: a TLP ending with the flag is       tb_tls_credit (random
     logged and returns its credits                                        taken back out of the received count and is      errors on dropped
-                                                                          never logged, answered or credited               TLPs), rx_err
-6   A port reset in mid-stream leaves the egress's current TLP  serious   none needed: a port reset clears the egress      reset_link_down (not
-    and its queue held for good                                           FIFO, so the stream ends and releases its        aimed at a TLP in
-                                                                          entry, and the queues drain                      mid-stream)
+                                                                          never logged, answered or credited               TLPs), cfg_rx_err
+                                                                                                                           (garbled headers), rx_err
+6   A port reset in mid-stream leaves the egress's current TLP  serious   none needed: a port reset clears the egress      reset_cut_np (the port
+    and its queue held for good                                           FIFO, so the stream ends and releases its        resets with a TLP half
+                                                                          entry, and the queues drain                      sent)
 7   The last word leaves before its abort is seen, and a TLP    minor     none needed: the last word is read only after    tb_tls_credit (long and
-    longer than its Length overruns the chunk row                         the entry is finished, and words past the        short TLPs)
+    longer than its Length overruns the chunk row                         the entry is finished, and words past the        short TLPs), ct_err
                                                                           Length or the row are not written
 8   Chunks freed after the credits return let a fast partner    minor     credits return one cycle after the chunks, and   tb_tls_credit (fills
     send into an empty free list, and bursts of frees overrun             the free list is a bitmap that takes any number  within credits never
-    a one-push free list                                                  of chunks per cycle                              stall)
+    a one-push free list                                                  of chunks per cycle                              stall, several frees per
+                                                                                                                           cycle); the refill of a
+                                                                                                                           full buffer as credits
+                                                                                                                           return is not aimed at
 9   Entry and chunk index widths are not derived from the       minor     widths from the configuration struct, with an    lint of all five builds,
-    sizes                                                                 assertion that they fit the package limits       the assertion in every
+    sizes                                                                 assertion that they fit the package limits       a_sizes_fit in every
                                                                                                                            simulation
-10  112 completion header credits cover only 61% of 1 us of     minor     not changed: the specification states the        none
-    64-byte completions                                                   limit
+10  112 completion header credits cover only 61% of 1 us of     minor     not changed: the specification states the        no test (64-byte
+    64-byte completions                                                   limit                                            completions are not
+                                                                                                                           measured)
 11  A port reset with every header entry in use has no entry    minor     one header entry per downstream port kept for    tb_tls_credit (port
     for its marker                                                        the marker                                       resets with full buffers)
 ==  ==========================================================  ========  ===============================================  =========================
@@ -174,8 +207,8 @@ RTL before the fix, so it would not have found the fault.
 ==  ==========================================================  ========  ====================================================  ==========================
 #   Failing case                                                Severity  Fix                                                   Covered by
 ==  ==========================================================  ========  ====================================================  ==========================
-1   A relinked UR that a draining or aborting source egress     serious   none needed in the egress, which already sent every   tb_tls_credit (release
-    pops is released on that egress's port, not the owner's,              exit of a relinked head through the proxy release.    mask assertion),
+1   A relinked UR that a draining or aborting source egress     serious   none needed in the egress, which already sent every   a_release_pending in
+    pops is released on that egress's port, not the owner's,              exit of a relinked head through the proxy release.    every top-level run,
     so the entry leaks and the source port never reopens                  The buffer now asserts that every release comes       reset_peer_sbr (passed
     (B0 Secondary Bus Reset with a peer read queued)                      from an egress in the entry's mask                    before)
 2   A request whose source port reset and came back is          serious   entries of a port that predate its last reset are     reset_source_down,
@@ -232,8 +265,8 @@ no RTL. Row 1 was then checked against the RTL, and rows 2 and 3 were fixed.
 ==  ==========================================================  ========  ====================================================  ==========================
 #   Failing case                                                Severity  Fix                                                   Covered by
 ==  ==========================================================  ========  ====================================================  ==========================
-1   A TLP that is never stored ends with the RX error flag      serious   none needed: the egresses take the entry being        read in the RTL only
-    while the early failure check names the entry being                   written as failed only while the buffer shows a
+1   A TLP that is never stored ends with the RX error flag      serious   none needed: the egresses take the entry being        no test (read in the RTL
+    while the early failure check names the entry being                   written as failed only while the buffer shows a       only)
     written, so the last stored (clean) TLP is dropped                    write in progress, and a TLP that is never stored
                                                                           starts none. The notes now say so
 2   A TLP routed to a live port waits at its source buffer's    serious   the egress drains until no source holds a word 0      reset_held_route,
@@ -243,15 +276,17 @@ no RTL. Row 1 was then checked against the RTL, and rows 2 and 3 were fixed.
 3   A completely received TLP still in the ingress pipeline     serious   the drain lasts until the port's upsizer and          reset_rx_drain
     of a port whose reset begins is cleared, although the                 ingress hold no complete TLP, and only then the
     specification forwards such TLPs (same wait as row 2)                 port reset rises
-4   A non-posted request that ends poisoned after its first     minor     none needed: the RTL already holds such a request     reset_poison_np, with
-    word was offered still sends its first-beat pulse, which              until its own pulse, so the next held request is      its two cover windows
-    releases the next held request early, so a reset right                released by its own                                   hit in every run
-    after leaves that request with no UR
+4   A non-posted request that ends poisoned after its first     minor     none needed: the RTL already holds such a request     reset_poison_np (fails
+    word was offered still sends its first-beat pulse, which              until its own pulse, so the next held request is      unless a round drops the
+    releases the next held request early, so a reset right                released by its own                                   link inside the window),
+    after leaves that request with no UR                                                                                        cover windows
+                                                                                                                                c_poison_np_held and
+                                                                                                                                c_poison_np_reset_window
 5   A staged MSI keeps the address and data read at its load,   minor     a staged MSI that differs from its registers is       msi_staged
     so a change of the MSI registers while port 0 lacks                   withdrawn and loaded again until port 0's egress
     posted credits is not seen                                            chooses it, and the register section states when
                                                                           the values are fixed
-6   The priority order of generated messages is fixed one       minor     the specification states that the order is decided    none (the testbench
+6   The priority order of generated messages is fixed one       minor     the specification states that the order is decided    no test (the testbench
     cycle before the grant, so a request arriving in that                 when port 0's egress chooses the next message         treats the order as free)
     cycle leaves after the chosen message
 7   During a collection, a port's answer to the first           minor     not fixed: the specification allows it, so it         pme_join_answer shows
@@ -285,21 +320,21 @@ Rows 1 to 7 were then fixed in the notes and the RTL.
 3   A request popped by a drain while it still arrives is       serious   the relink register waits until the entry ends, and   reset_drain_fail
     relinked for its UR, then fails, so an aborted UR waits at            releases a failed request with no UR, as for a
     a queue head for Cpl credits and holds a spare                        request of a reset source
-4   A TLP of the wrong length returns its credits only at its   serious   the specification now returns them at the free,       tls_credit unit
-    free, so they wait for an egress that chose it and whose              which follows the unlink within a few cycles when     (unlink run)
-    link stalls, against the specification                                no egress chose it, and an egress that chose it
-                                                                          releases it when it drops it, without waiting for
+4   A TLP of the wrong length returns its credits only at its   serious   the specification now returns them at the free,       tls_credit unit (unlink
+    free, so they wait for an egress that chose it and whose              which follows the unlink within a few cycles when     run), fail_len_early; the
+    link stalls, against the specification                                no egress chose it, and an egress that chose it       release by an egress that
+                                                                          releases it when it drops it, without waiting for     chose it is not aimed at
                                                                           ``tx_ready``
 5   An unlink that empties a list could leave the head's        serious   the notes state what an unlink clears (head,          tls_order unit (model
     eligibility flag set, so a read linked later passes a                 eligibility, successor, step counts); the RTL         checks eligibility every
     queued write                                                          already did so                                        cycle)
-6   A P popped in the cycle its successor P of the same ID is   serious   the restore applies a retire of the same cycle to     tls_order unit
-    unlinked leaves the table row naming the popped P, and an             the restored row and to the newest evicted P
+6   A P popped in the cycle its successor P of the same ID is   serious   the restore applies a retire of the same cycle to     tls_order unit (random;
+    unlinked leaves the table row naming the popped P, and an             the restored row and to the newest evicted P          the case is not counted)
     IDO request of that ID waits for good
-7   With eight downstream ports more than four chosen failed    minor     an egress releases a failed TLP when it takes it      none (a stall that ends
-    TLPs can be held at once, beyond the four spares                      out of its stream, before its words leave. Only a     when the links move)
-                                                                          non-posted request whose first beat was offered
-                                                                          waits for that beat, and the specification now
+7   With eight downstream ports more than four chosen failed    minor     an egress releases a failed TLP when it takes it      reset_held_route,
+    TLPs can be held at once, beyond the four spares                      out of its stream, before its words leave. Only a     reset_held_more (five and
+                                                                          non-posted request whose first beat was offered       six failed requests held
+                                                                          waits for that beat, and the specification now        at stalled links)
                                                                           says that several of those can exceed the spares
 8   ``reset_held_route`` and ``reset_held_peer`` filled the     minor     the stimulus now holds five failed requests, each     reset_held_route,
     spares with five ``rx_err`` writes behind a head with no              offered at a stalled downstream egress, which         reset_held_peer (eight
