@@ -408,7 +408,7 @@ ingress, which they now do.
     for port 2 a cycle later. M is taken while port 2 is                  condition appeared sees the port live and is dropped
     open and is dropped by the drain unlogged, where the rule             with the queue, unlogged, with a UR completion for a
     for later TLPs from port 0 said ended at ingress                      non-posted request
-5   Port 0 holds M for port 2 ahead of routing while links      minor     specification: ``fc_init_ready`` also waits for      none yet
+5   Port 0 holds M for port 2 ahead of routing while links      minor     specification: ``fc_init_ready`` also waits for       none yet
     stall, and port 2's ``fc_init_ready`` stays low after its             every TLP another port took for it before the reset,
     link bounces for a reason the specification did not list              which can wait for stalled links
 6   "Open" was not defined. Sampling ``port_live`` alone would  minor     notes: a port is open while ``port_live_o`` is high   none yet
