@@ -415,7 +415,7 @@ ingress, which they now do.
     count a TLP taken while the drain still runs after the                and ``eg_closed_o`` is low, and the ingress and
     port comes back, and steady traffic would keep the drain              upsizers read only ``port_open``, as the RTL did
     on
-7   Back-to-back configuration reads of the switch at port 0    minor     specification: the Flow control rules name the wait  none yet
+7   Back-to-back configuration reads of the switch at port 0    minor     specification: the Flow control rules name the wait   none yet
     fill the skid behind the fence, so ``rx_ready`` is low at             behind a configuration request at port 0
     a first beat while the buffer has room
 ==  ==========================================================  ========  ====================================================  ==========================
