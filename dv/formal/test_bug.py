@@ -47,7 +47,8 @@ def main():
         except subprocess.TimeoutExpired:
             sys.exit(f"{args.id}: no result within {args.timeout} s, see {log}")
     result = log.read_text()
-    failed = set(re.findall(r"failed assertion \S+?\.(a_\w+)", result))
+    # The label is the last part of the hierarchical name, a_, i_ or s_ alike
+    failed = {name.rsplit(".", 1)[-1] for name in re.findall(r"failed assertion (\S+)", result)}
     if "DONE (FAIL" not in result or not failed:
         sys.exit(f"{args.id}: proof did not fail, see {log}")
     expected = set(row["assertions"].split(","))

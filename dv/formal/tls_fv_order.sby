@@ -8,6 +8,9 @@ prove_fifo unbounded
 prove_hold unbounded stamps
 prove_pass unbounded stamps
 prove_unlink unbounded
+inv_fifo invariant
+inv_unlink invariant
+inv_hold invariant
 
 [options]
 bounded: mode bmc
@@ -16,10 +19,14 @@ bounded: timeout 300
 unbounded: mode prove
 unbounded: depth 1
 unbounded: timeout 1800
+invariant: mode bmc
+invariant: depth 6
+invariant: timeout 300
 
 [engines]
 bounded: abc bmc3
 unbounded: smtbmc boolector
+invariant: abc bmc3
 
 [script]
 fifo: read_slang -D SYNTHESIS -D FORMAL -D FV_FIFO tls_pkg.sv tls_order_ido.sv tls_order_list.sv tls_order_source.sv tls_order.sv tls_regfile_1r1w.sv tls_regfile_1r1w_asap7.sv tls_fv_order.sv --top tls_fv_order
@@ -31,6 +38,9 @@ prove_fifo: read_slang -D SYNTHESIS -D FORMAL -D FV_FIFO -D FV_INVARIANTS tls_pk
 prove_hold: read_slang -D SYNTHESIS -D FORMAL -D FV_HOLD -D FV_INVARIANTS -D FV_STAMP_INVARIANTS tls_pkg.sv tls_order_ido.sv tls_order_list.sv tls_order_source.sv tls_order.sv tls_regfile_1r1w.sv tls_regfile_1r1w_asap7.sv tls_fv_order.sv --top tls_fv_order
 prove_pass: read_slang -D SYNTHESIS -D FORMAL -D FV_PASS -D FV_INVARIANTS -D FV_STAMP_INVARIANTS tls_pkg.sv tls_order_ido.sv tls_order_list.sv tls_order_source.sv tls_order.sv tls_regfile_1r1w.sv tls_regfile_1r1w_asap7.sv tls_fv_order.sv --top tls_fv_order
 prove_unlink: read_slang -D SYNTHESIS -D FORMAL -D FV_UNLINK -D FV_UNLINK_POP -D FV_INVARIANTS tls_pkg.sv tls_order_ido.sv tls_order_list.sv tls_order_source.sv tls_order.sv tls_regfile_1r1w.sv tls_regfile_1r1w_asap7.sv tls_fv_order.sv --top tls_fv_order
+inv_fifo: read_slang -D SYNTHESIS -D FORMAL -D FV_FIFO -D FV_INVARIANTS tls_pkg.sv tls_order_ido.sv tls_order_list.sv tls_order_source.sv tls_order.sv tls_regfile_1r1w.sv tls_regfile_1r1w_asap7.sv tls_fv_order.sv --top tls_fv_order
+inv_unlink: read_slang -D SYNTHESIS -D FORMAL -D FV_UNLINK -D FV_UNLINK_POP -D FV_INVARIANTS tls_pkg.sv tls_order_ido.sv tls_order_list.sv tls_order_source.sv tls_order.sv tls_regfile_1r1w.sv tls_regfile_1r1w_asap7.sv tls_fv_order.sv --top tls_fv_order
+inv_hold: read_slang -D SYNTHESIS -D FORMAL -D FV_HOLD -D FV_INVARIANTS -D FV_STAMP_INVARIANTS tls_pkg.sv tls_order_ido.sv tls_order_list.sv tls_order_source.sv tls_order.sv tls_regfile_1r1w.sv tls_regfile_1r1w_asap7.sv tls_fv_order.sv --top tls_fv_order
 prep -top tls_fv_order
 stamps: chformal -assert2assume n:*i_*
 async2sync
