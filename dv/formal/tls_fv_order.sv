@@ -497,7 +497,13 @@ module tls_fv_order
   localparam int unsigned NODE_W = IDX_W + INFO_W + 1 + SEQ_W;
 
   // Strengthening invariants for the unbounded proofs. They tie every list register, the
-  // next-pointer store and the P counters of the unit to the shadow.
+  // next-pointer store and the P counters of the unit to the shadow. The random run checks
+  // every one of them as a concurrent twin of the same name.
+`ifndef FORMAL
+`define FV_INVARIANTS
+`define FV_STAMP_INVARIANTS
+`endif
+
 `ifdef FV_INVARIANTS
   logic [NUM_SRC-1:0][SEQ_W-1:0] posted_popped_q;
 
@@ -509,6 +515,7 @@ module tls_fv_order
     end
   end
 
+`ifdef FORMAL
   always_comb begin
     if (rst_ni) begin
       i_relink_free : assert (!relink_pending_q || !queued_q[PORT][relink_entry_q]);
@@ -534,6 +541,45 @@ module tls_fv_order
       end
     end
   end
+`else
+  i_relink_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !relink_pending_q || !queued_q[PORT][relink_entry_q]);
+
+  i_started :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      track_started_q || ((queued_q == '0) && (open_q == '0) && !relink_pending_q &&
+      !t_queued_q && !t_unlinked_q && (t_posted_q == '0)));
+
+  i_track_queued :
+  assert property (@(posedge clk_i) disable iff (!check)
+      t_queued_q == queued_q[track_src_q][track_entry_q]);
+
+  i_track_unlinked :
+  assert property (@(posedge clk_i) disable iff (!check) t_unlinked_q |-> !t_queued_q);
+
+  i_track_class :
+  assert property (@(posedge clk_i) disable iff (!check)
+      t_queued_q |-> t_cls_q == cls_q[track_src_q][track_entry_q]);
+
+  i_track_ahead :
+  assert property (@(posedge clk_i) disable iff (!check)
+      t_queued_q |-> t_ahead_q == AHEAD_W'(pos_q[track_src_q][track_entry_q]));
+
+  i_track_info :
+  assert property (@(posedge clk_i) disable iff (!check)
+      t_queued_q |-> t_info_q == shadow_info(
+      cls_q[track_src_q][track_entry_q],
+      ro_q[track_src_q][track_entry_q],
+      ido_q[track_src_q][track_entry_q],
+      id_q[track_src_q][track_entry_q],
+      relinked_q[track_src_q][track_entry_q]
+  ));
+
+  i_track_posted :
+  assert property (@(posedge clk_i) disable iff (!check)
+      t_queued_q |-> (t_posted_q & ~mates[track_src_q][CLS_P]) == '0);
+`endif
 
   for (genvar s = 0; s < NUM_SRC; s++) begin : g_source_invariant
     logic [SEQ_W-1:0] linked;
@@ -546,6 +592,7 @@ module tls_fv_order
     assign fetch_valid = u_order.g_source[s].u_source.fetch_valid_q;
     assign fetch_cls = u_order.g_source[s].u_source.fetch_cls_q;
 
+`ifdef FORMAL
     always_comb begin
       if (rst_ni) begin
         i_posted_popped : assert (popped == posted_popped_q[s]);
@@ -560,8 +607,29 @@ module tls_fv_order
              (id_q[s][open_entry_q[s]] == open_id_q[s]) && !relinked_q[s][open_entry_q[s]]));
       end
     end
+`else
+    i_posted_popped :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) popped == posted_popped_q[s]);
+
+    i_posted_linked :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        linked == popped + SEQ_W'(mate_count[s][CLS_P]));
+
+    i_fetch_class :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) fetch_valid |-> fetch_cls != 2'd3);
+
+    i_open_link :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        open_q[s] && open_here_q[s] && queued_q[s][open_entry_q[s]] |->
+        (cls_q[s][open_entry_q[s]] == open_cls_q[s]) &&
+        (pos_q[s][open_entry_q[s]] == IDX_W'(mate_count[s][open_cls_q[s]] - 1'b1)) &&
+        (ro_q[s][open_entry_q[s]] == open_ro_q[s]) &&
+        (ido_q[s][open_entry_q[s]] == open_ido_q[s]) &&
+        (id_q[s][open_entry_q[s]] == open_id_q[s]) && !relinked_q[s][open_entry_q[s]]);
+`endif
 
     for (genvar e = 0; e < ENTRIES; e++) begin : g_entry_invariant
+`ifdef FORMAL
       always_comb begin
         if (rst_ni && queued_q[s][e]) begin
           i_shadow_class : assert (cls_q[s][e] != 2'd3);
@@ -571,13 +639,34 @@ module tls_fv_order
               !ro_q[s][e] && !ido_q[s][e] && !id_q[s][e]));
         end
       end
+`else
+      i_shadow_class :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          queued_q[s][e] |-> cls_q[s][e] != 2'd3);
+
+      i_shadow_place :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          queued_q[s][e] |-> AHEAD_W'(pos_q[s][e]) < mate_count[s][cls_q[s][e]]);
+
+      i_shadow_relinked :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          queued_q[s][e] && relinked_q[s][e] |-> (s == PORT) && (cls_q[s][e] == CLS_CPL) &&
+          !ro_q[s][e] && !ido_q[s][e] && !id_q[s][e]);
+`endif
 
       for (genvar f = e + 1; f < ENTRIES; f++) begin : g_pair
+`ifdef FORMAL
         always_comb begin
           if (rst_ni && queued_q[s][e] && queued_q[s][f] && (cls_q[s][e] == cls_q[s][f])) begin
             i_shadow_distinct : assert (pos_q[s][e] != pos_q[s][f]);
           end
         end
+`else
+        i_shadow_distinct :
+        assert property (@(posedge clk_i) disable iff (!rst_ni)
+            queued_q[s][e] && queued_q[s][f] && (cls_q[s][e] == cls_q[s][f]) |->
+            pos_q[s][e] != pos_q[s][f]);
+`endif
       end
     end
 
@@ -608,6 +697,7 @@ module tls_fv_order
       assign at = shadow_at[s][c];
       assign length = mate_count[s][c];
 
+`ifdef FORMAL
       always_comb begin
         if (rst_ni) begin
           i_count : assert (count == length);
@@ -645,12 +735,59 @@ module tls_fv_order
           end
         end
       end
+`else
+      i_count : assert property (@(posedge clk_i) disable iff (!rst_ni) count == length);
+
+      i_head_valid :
+      assert property (@(posedge clk_i) disable iff (!rst_ni) head_valid_reg == (length != '0));
+
+      i_second_source :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          (second_valid_reg || (fetch_valid && (fetch_cls == 2'(c)))) == (length > AHEAD_W'(1)));
+
+      i_second_single :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          !(second_valid_reg && fetch_valid && (fetch_cls == 2'(c))));
+
+      i_head :
+      assert property (@(posedge clk_i) disable iff (!rst_ni) (length != '0) |-> head == at[0]);
+
+      i_head_info :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          (length != '0) |-> head_node_info == shadow_info(
+          cls_q[s][at[0]], ro_q[s][at[0]], ido_q[s][at[0]], id_q[s][at[0]], relinked_q[s][at[0]]
+      ));
+
+      i_tail :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          (length != '0) |-> tail == at[IDX_W'(length-1'b1)]);
+
+      i_second :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          (length > AHEAD_W'(1)) |-> second == at[1]);
+
+      i_second_info :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          (length > AHEAD_W'(1)) |-> second_info == shadow_info(
+          cls_q[s][at[1]], ro_q[s][at[1]], ido_q[s][at[1]], id_q[s][at[1]], relinked_q[s][at[1]]
+      ));
+
+      i_before_tail :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          (length > AHEAD_W'(1)) && before_known |-> before_tail == at[IDX_W'(length-2'd2)]);
+
+      i_open_before :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          (length > AHEAD_W'(1)) && open_q[s] && open_here_q[s] && queued_q[s][open_entry_q[s]] &&
+          (open_cls_q[s] == 2'(c)) |-> before_known);
+`endif
 
       // Next pointer of every entry but the tail
       for (genvar p = 0; p + 1 < ENTRIES; p++) begin : g_next_invariant
         logic [NODE_W-1:0] word;
         assign word = u_order.g_source[s].u_source.u_next.g_flop.mem[at[p]];
 
+`ifdef FORMAL
         always_comb begin
           if (rst_ni && (length > AHEAD_W'(p + 1))) begin
             i_next : assert (IDX_W'(word[NODE_W-1-:IDX_W]) == at[p+1]);
@@ -664,6 +801,22 @@ module tls_fv_order
             ));
           end
         end
+`else
+        i_next :
+        assert property (@(posedge clk_i) disable iff (!rst_ni)
+            (length > AHEAD_W'(p + 1)) |-> IDX_W'(word[NODE_W-1-:IDX_W]) == at[p+1]);
+
+        i_next_info :
+        assert property (@(posedge clk_i) disable iff (!rst_ni)
+            (length > AHEAD_W'(p + 1)) |-> tls_qinfo_t'(word[NODE_W-1-IDX_W-:INFO_W]) ==
+            shadow_info(
+            cls_q[s][at[p+1]],
+            ro_q[s][at[p+1]],
+            ido_q[s][at[p+1]],
+            id_q[s][at[p+1]],
+            relinked_q[s][at[p+1]]
+        ));
+`endif
       end
 
       if (c != CLS_P) begin : g_aging_invariant
@@ -675,12 +828,21 @@ module tls_fv_order
         assign aged  = u_order.g_source[s].u_source.g_list[c].u_list.g_ordered.aged_q;
         assign ready = u_order.g_source[s].u_source.g_list[c].u_list.g_ordered.head_ready_q;
 
+`ifdef FORMAL
         always_comb begin
           if (rst_ni) begin
             i_aging : assert ((aged <= aging) && (aging <= count));
             i_ready_head : assert (!ready || head_valid_reg);
           end
         end
+`else
+        i_aging :
+        assert property (@(posedge clk_i) disable iff (!rst_ni)
+            (aged <= aging) && (aging <= count));
+
+        i_ready_head :
+        assert property (@(posedge clk_i) disable iff (!rst_ni) ready |-> head_valid_reg);
+`endif
       end
     end
   end
@@ -730,11 +892,17 @@ module tls_fv_order
     end
   end
 
+`ifdef FORMAL
   always_comb begin
     if (check && t_queued_q) begin
       s_track_before : assert (t_posted_q == before_q[track_src_q][track_entry_q]);
     end
   end
+`else
+  s_track_before :
+  assert property (@(posedge clk_i) disable iff (!check)
+      t_queued_q |-> t_posted_q == before_q[track_src_q][track_entry_q]);
+`endif
 
   for (genvar s = 0; s < NUM_SRC; s++) begin : g_stamp_source
     logic [SEQ_W-1:0] popped;
@@ -833,6 +1001,7 @@ module tls_fv_order
       posted_kept[open_entry_q[s]] = 1'b0;
     end
 
+`ifdef FORMAL
     always_comb begin
       if (rst_ni) begin
         s_ido_table :
@@ -863,6 +1032,50 @@ module tls_fv_order
         end
       end
     end
+`else
+    s_ido_table :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) table_sound(
+        row_valid, row_live, row_id, row_stamp, evicted_live, evicted_stamp, posted_set, posted
+    ));
+
+    s_ido_rank :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        u_order.g_source[s].u_source.u_ido.rank_q[0] == '0);
+
+    s_undo_known :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) unlink_posted_open |-> undo_known);
+
+    s_undo_target :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        unlink_posted_open |-> u_order.g_source[s].u_source.u_ido.undo_target_q == 1'b1);
+
+    s_undo_rank :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        unlink_posted_open |-> u_order.g_source[s].u_source.u_ido.undo_rank_q == '0);
+
+    s_undo_row :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        unlink_posted_open |-> row_valid && row_live && (row_id == tls_id_t'(open_id_q[s])) &&
+        (row_stamp == popped + SEQ_W'(posted)));
+
+    s_undo_sound :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        unlink_posted_open |-> table_sound(
+        undo_valid,
+        undo_live,
+        undo_id,
+        undo_stamp,
+        undo_evict ? undo_evicted_live : evicted_live,
+        undo_evict ? undo_evicted_stamp : evicted_stamp,
+        posted_kept,
+        posted - 1'b1
+    ));
+
+    s_undo_evicted :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        unlink_posted_open && undo_evict |->
+        (evicted_live == undo_live) && (evicted_stamp == undo_stamp));
+`endif
 
     for (genvar e = 0; e < ENTRIES; e++) begin : g_stamp_entry
       logic ordered;
@@ -882,6 +1095,7 @@ module tls_fv_order
           (AHEAD_W'(pos_q[s][e]) < aging[cls_q[s][e]]) ? 2'd1 : 2'd0;
       assign fence_open = (wait_left != '0) && (wait_left <= SEQ_W'(ahead));
 
+`ifdef FORMAL
       always_comb begin
         if (rst_ni && queued_q[s][e]) begin
           s_before_posted : assert ((before_q[s][e] & ~mates[s][CLS_P]) == '0);
@@ -898,8 +1112,35 @@ module tls_fv_order
           s_unfenced : assert (fenced_q[s][e] || exempt || ido_q[s][e]);
         end
       end
+`else
+      s_before_posted :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          queued_q[s][e] |-> (before_q[s][e] & ~mates[s][CLS_P]) == '0);
+
+      s_before_open :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          queued_q[s][e] && open_q[s] && open_here_q[s] |-> !before_q[s][e][open_entry_q[s]]);
+
+      s_aged_clear :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          ordered && (epochs == 2'd2) |-> ahead == '0);
+
+      s_aging_bound :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          ordered && (epochs == 2'd1) && (ahead != '0) |-> 32'(ahead) + 32'(low) <= ENTRIES - 1);
+
+      s_fence :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          ordered && fenced_q[s][e] |->
+          (epochs == 2'd2) || fence_open || (waited <= SEQ_W'({epochs[0], low})));
+
+      s_unfenced :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          ordered |-> fenced_q[s][e] || exempt || ido_q[s][e]);
+`endif
 
       for (genvar f = 0; f < ENTRIES; f++) begin : g_cover
+`ifdef FORMAL
         always_comb begin
           if (rst_ni && ordered && queued_q[s][f] && (cls_q[s][f] == CLS_P)) begin
             s_before_prefix : assert (before_q[s][e][f] == (AHEAD_W'(pos_q[s][f]) < ahead));
@@ -910,6 +1151,17 @@ module tls_fv_order
             assert (fenced_q[s][e] && fence_open && (SEQ_W'(pos_q[s][f]) < wait_left));
           end
         end
+`else
+        s_before_prefix :
+        assert property (@(posedge clk_i) disable iff (!rst_ni)
+            ordered && queued_q[s][f] && (cls_q[s][f] == CLS_P) |->
+            before_q[s][e][f] == (AHEAD_W'(pos_q[s][f]) < ahead));
+
+        s_fence_cover :
+        assert property (@(posedge clk_i) disable iff (!rst_ni)
+            ordered && !exempt && before_q[s][e][f] && (!ido_q[s][e] || (id_q[s][f] == id_q[s][e]))
+            |-> fenced_q[s][e] && fence_open && (SEQ_W'(pos_q[s][f]) < wait_left));
+`endif
       end
     end
 
@@ -934,6 +1186,7 @@ module tls_fv_order
       assign head_ahead = AHEAD_W'($countones(before_q[s][head]));
       assign head_wait_left = stamp_q[s][head] - popped;
 
+`ifdef FORMAL
       always_comb begin
         if (rst_ni && (mate_count[s][c] != '0)) begin
           s_head_stamp :
@@ -947,6 +1200,22 @@ module tls_fv_order
           assert ((second_fenced == fenced_q[s][second]) && (second_stamp == stamp_q[s][second]));
         end
       end
+`else
+      s_head_stamp :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          (mate_count[s][c] != '0) |->
+          (head_fenced == fenced_q[s][head]) && (head_stamp == stamp_q[s][head]));
+
+      s_head_ready :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          (mate_count[s][c] != '0) |-> ready == (!fenced_q[s][head] || (head_wait_left == '0) ||
+          (head_wait_left > SEQ_W'(head_ahead))));
+
+      s_second_stamp :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          (mate_count[s][c] > AHEAD_W'(1)) |->
+          (second_fenced == fenced_q[s][second]) && (second_stamp == stamp_q[s][second]));
+`endif
 
       for (genvar p = 0; p + 1 < ENTRIES; p++) begin : g_next_stamp
         logic [ IDX_W-1:0] from;
@@ -956,12 +1225,19 @@ module tls_fv_order
         assign to   = shadow_at[s][c][p+1];
         assign word = u_order.g_source[s].u_source.u_next.g_flop.mem[from];
 
+`ifdef FORMAL
         always_comb begin
           if (rst_ni && (mate_count[s][c] > AHEAD_W'(p + 1))) begin
             s_next_stamp :
             assert ((word[SEQ_W] == fenced_q[s][to]) && (word[SEQ_W-1:0] == stamp_q[s][to]));
           end
         end
+`else
+        s_next_stamp :
+        assert property (@(posedge clk_i) disable iff (!rst_ni)
+            (mate_count[s][c] > AHEAD_W'(p + 1)) |->
+            (word[SEQ_W] == fenced_q[s][to]) && (word[SEQ_W-1:0] == stamp_q[s][to]));
+`endif
       end
     end
   end

@@ -38,16 +38,29 @@ module tls_fv_random;
   end
 
   // ORDERING QUEUES
+  // In some stretches only posted requests leave and a source links other classes only while
+  // it holds fewer than two of them, so that those wait over two epochs of posted pops.
   logic [1:0] order_pop_cls;
+  logic [1:0][1:0] order_link_cls;
+  logic order_hold_q;
 
-  assign order_pop_cls = order_raw[21:20];
+  always @(negedge clk) begin
+    if (cycle % 512 == 0) order_hold_q <= (rand_word() % 4 == 0);
+  end
+
+  assign order_pop_cls = order_hold_q ? 2'd0 : order_raw[21:20];
+
+  for (genvar s = 0; s < 2; s++) begin : g_order_cls
+    assign order_link_cls[s] = (order_hold_q &&
+        (u_order.mate_count[s][1] + u_order.mate_count[s][2] >= 3'd2)) ? 2'd0 : order_raw[6+2*s+:2];
+  end
 
   tls_fv_order u_order (
       .clk_i         (clk),
       .rst_ni        (rst_n),
       .link_try_i    (order_raw[1:0] & {2{bias[3:0] < 4'd7}}),
       .link_entry_i  (order_raw[5:2]),
-      .link_cls_i    (order_raw[9:6]),
+      .link_cls_i    (order_link_cls),
       .link_here_i   (order_raw[11:10] | {2{bias[4]}}),
       .link_other_i  (order_raw[27:26]),
       .link_ro_i     (order_raw[13:12]),
@@ -62,6 +75,77 @@ module tls_fv_random;
       .track_src_i   (order_track[2]),
       .track_entry_i (order_track[1:0])
   );
+
+  // Invariant cases reached
+  localparam int unsigned ORDER_CASES = 8;
+  localparam string ORDER_CASE_NAME[ORDER_CASES] = '{
+      "list holding every entry",
+      "entry before the tail known",
+      "successor read from the next-pointer store",
+      "entries aged by two epochs",
+      "entries aging by one epoch",
+      "fenced head waiting for posted requests",
+      "evicted IDO stamp live",
+      "unlinked posted request taken back from the IDO table"
+  };
+  logic [1:0][2:0] order_full;
+  logic [1:0][2:0] order_before;
+  logic [1:0][2:0] order_aged;
+  logic [1:0][2:0] order_aging;
+  logic [1:0][2:0] order_waiting;
+  logic [ORDER_CASES-1:0] order_case;
+  int unsigned seen_order[ORDER_CASES];
+
+  for (genvar s = 0; s < 2; s++) begin : g_order_case
+    for (genvar c = 0; c < 3; c++) begin : g_list
+      assign order_full[s][c] = (u_order.mate_count[s][c] == 3'd4);
+      assign order_before[s][c] = (u_order.mate_count[s][c] > 3'd1) &&
+          u_order.g_source_invariant[s].g_list_invariant[c].before_known;
+      if (c == 0) begin : g_posted
+        assign order_aged[s][c] = 1'b0;
+        assign order_aging[s][c] = 1'b0;
+        assign order_waiting[s][c] = 1'b0;
+      end else begin : g_ordered
+        assign order_aged[s][c] =
+            (u_order.g_source_invariant[s].g_list_invariant[c].g_aging_invariant.aged != '0);
+        assign order_aging[s][c] =
+            (u_order.g_source_invariant[s].g_list_invariant[c].g_aging_invariant.aging != '0);
+        assign order_waiting[s][c] = (u_order.mate_count[s][c] != '0) &&
+            u_order.g_stamp_source[s].g_stamp_list[c].head_fenced &&
+            !u_order.g_stamp_source[s].g_stamp_list[c].ready;
+      end
+    end
+  end
+
+  assign order_case = {
+    u_order.u_order.g_source[0].u_source.unlink_posted ||
+        u_order.u_order.g_source[1].u_source.unlink_posted,
+    u_order.g_stamp_source[0].evicted_live || u_order.g_stamp_source[1].evicted_live,
+    order_waiting != '0,
+    order_aging != '0,
+    order_aged != '0,
+    u_order.g_source_invariant[0].fetch_valid || u_order.g_source_invariant[1].fetch_valid,
+    order_before != '0,
+    order_full != '0
+  };
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int i = 0; i < ORDER_CASES; i++) seen_order[i] <= seen_order[i] + 32'(order_case[i]);
+    end
+  end
+
+  task automatic require_order_cases();
+    for (int i = 0; i < ORDER_CASES; i++) begin
+      require(seen_order[i], ORDER_CASE_NAME[i]);
+    end
+  endtask
+
+  final begin
+    $display("ordering invariant cases reached %0d %0d %0d %0d %0d %0d %0d %0d", seen_order[0],
+             seen_order[1], seen_order[2], seen_order[3], seen_order[4], seen_order[5],
+             seen_order[6], seen_order[7]);
+  end
 
   // CREDIT COUNTERS
   // The last TLP in flight is returned, sent or freed with the data it has left, as a real
@@ -204,6 +288,7 @@ module tls_fv_random;
     seen_unlink_kept = 0;
     seen_unlink_missed = 0;
     seen_unlink_popped = 0;
+    seen_order = '{default: 0};
     seen_rx_idle = 0;
     seen_partner_idle = 0;
     seen_credit = '{default: 0};
@@ -234,6 +319,7 @@ module tls_fv_random;
     require(seen_unlink_kept, "unlink that leaves its list holding entries");
     require(seen_unlink_missed, "unlink of an entry no longer queued");
     require(seen_unlink_popped, "unlink and pop of the same list in one cycle");
+    require_order_cases();
     require(seen_rx_idle, "receive side idle with every update delivered");
     require(seen_partner_idle, "partner credits idle after a free");
     require(seen_credit[0], "receive count and return in one cycle");
