@@ -675,31 +675,58 @@ the three harnesses in Verilator with random inputs and assertions on for
 condition never comes up: the tracked entry popped, waiting at its head
 behind a posted request and unlinked, an unlink that leaves entries in its
 list, one that finds its entry gone, one in the cycle of a pop of its list,
-both credit sides idle, the ten credit cases listed under the credit
-counters below, an upstream L1 request and a sleeping port that holds work.
+the eight ordering invariant cases in the table below, both credit sides
+idle, the ten credit cases listed under the credit counters below, an
+upstream L1 request and a sleeping port that holds work.
 The RTL is read with ``read_slang``
 and ``-D SYNTHESIS -D FORMAL``, so its own concurrent assertions take part in
 the simulation only.
+
+Every strengthening invariant of the ordering harness (below) is written a
+second time as a concurrent assertion of the same name, and the harness
+defines ``FV_INVARIANTS`` and ``FV_STAMP_INVARIANTS`` itself when ``FORMAL``
+is not defined, so the random run checks all 52 of them in every cycle. In
+about one stretch of 512 cycles in four, the random run pops only posted
+requests and a source links other classes only while it holds fewer than
+two of them. Those entries then wait over two epochs of posted pops, which
+the aged counts and their invariants need. The run with
+``+verilator+seed+1`` reached the cases below (cycles in which each holds).
+
+=====================================================  ======
+Ordering invariant case                                Cycles
+=====================================================  ======
+a list holding every entry                             4141
+entry before the tail known in a list of two or more   17314
+successor read from the next-pointer store             242
+entries aged by two epochs                             1457
+entries aging by one epoch                             4733
+fenced head waiting for posted requests                3453
+evicted IDO stamp live                                 1703
+unlinked posted request taken back from the IDO table  224
+=====================================================  ======
 
 The target fails when a proof fails, times out (300 s each) or ends
 undecided, when the simulation fails, and when a deliberate test bug leaves
 its proof passing.
 
-==============  ============================================  ==========  ==========================
-Proof           Unit and size                                 Engine      Depth
-==============  ============================================  ==========  ==========================
-order-fifo      ``tls_order``, egress 1, sources 0 and 1,     abc bmc3    bounded, 6 steps
-                4 header entries each, one IDO table row
-order-hold      as above                                      abc bmc3    bounded, 6 steps
-order-pass      as above                                      abc bmc3    bounded, 6 steps
-order-unlink    as above                                      abc bmc3    bounded, 6 steps
-credit-rx       ``tls_credit_rx`` of a downstream port,       smtbmc      unbounded (k-induction)
-                credits of the default build                  bitwuzla
-credit-rxbound  as above                                      smtbmc      unbounded (k-induction)
-                                                              bitwuzla
-credit-partner  ``tls_credit_partner``                        abc bmc3    bounded, 6 steps
-pm              ``tls_pm`` with two downstream ports          abc pdr     unbounded
-==============  ============================================  ==========  ==========================
+================  ============================================  ==========  ==========================
+Proof             Unit and size                                 Engine      Depth
+================  ============================================  ==========  ==========================
+order-fifo        ``tls_order``, egress 1, sources 0 and 1,     abc bmc3    bounded, 6 steps
+                  4 header entries each, one IDO table row
+order-hold        as above                                      abc bmc3    bounded, 6 steps
+order-pass        as above                                      abc bmc3    bounded, 6 steps
+order-unlink      as above                                      abc bmc3    bounded, 6 steps
+order-inv_fifo    as above, with the list invariants            abc bmc3    bounded, 6 steps
+order-inv_unlink  as above, with the list invariants            abc bmc3    bounded, 6 steps
+order-inv_hold    as above, with the list and stamp invariants  abc bmc3    bounded, 6 steps
+credit-rx         ``tls_credit_rx`` of a downstream port,       smtbmc      unbounded (k-induction)
+                  credits of the default build                  bitwuzla
+credit-rxbound    as above                                      smtbmc      unbounded (k-induction)
+                                                                bitwuzla
+credit-partner    ``tls_credit_partner``                        abc bmc3    bounded, 6 steps
+pm                ``tls_pm`` with two downstream ports          abc pdr     unbounded
+================  ============================================  ==========  ==========================
 
 Step 0 is the reset, so a bounded proof of 6 steps covers five cycles of
 traffic.
@@ -729,6 +756,13 @@ eligibility invariant of the head and the assumed list invariants, which
 made ``prove_hold`` close. ``prove_pass`` has not been decided with them,
 so ``order-pass`` stays bounded, which is a miss (What the proofs leave
 out).
+
+The tasks ``inv_fifo``, ``inv_unlink`` and ``inv_hold`` assert the same
+invariants from reset in 6 steps, next to the properties of ``order-fifo``,
+``order-unlink`` and ``order-hold``. ``inv_hold`` asserts the list and the
+stamp invariants alike, since a bounded run needs no assumption. They run
+in ``make formal`` and give the deliberate test bugs of the invariants a
+proof that fails within a minute.
 
 What the proofs show
 ~~~~~~~~~~~~~~~~~~~~
@@ -855,48 +889,95 @@ Deliberate test bugs
 the file, its old text and its new text. ``dv/formal/test_bug.py`` applies
 each to a copy of ``rtl`` and ``dv/formal`` under the build folder, runs the
 proof and requires it to end with a counterexample to one of the row's
-assertions. They are never part of the design. A pop takes only a head, so
-an unlinked entry that is popped has always shown at a head first. fb23
-therefore runs the task ``unlink_pop``, which holds ``a_unlink_not_popped``
-alone. The invariants of the unbounded tasks have no test bugs of their
-own.
+assertions, which it reads from the last part of the assertion's
+hierarchical name. They are never part of the design. A pop takes only a
+head, so an unlinked entry that is popped has always shown at a head first.
+fb23 therefore runs the task ``unlink_pop``, which holds
+``a_unlink_not_popped`` alone.
 
-====  ==============  ==================================================  ==========================================
-Bug   Proof           Change                                              Fails on
-====  ==============  ==================================================  ==========================================
-fb1   order-fifo      a link behind a lone head no longer fills the       ``a_fifo_order``, ``a_not_lost``
-                      successor register
-fb2   order-hold      non-posted links advance the posted stamp           ``a_completion_free``, ``a_progress``
-fb3   order-pass      RO lets any class pass posted requests              ``a_pass_rules``
-fb4   credit-rx       the overflow check accepts header or data room      ``a_rx_hdr_field``, ``a_rx_data_field``,
-                                                                          ``a_rx_invariant``
-fb5   credit-rx       a dropped TLP returns no data credits               ``a_rx_data_sum``, ``a_rx_idle``,
-                                                                          ``a_rx_invariant``
-fb6   credit-partner  a refund adds to the consumed header count          ``a_partner_hdr_sum``,
-                                                                          ``a_partner_hdr_field``,
-                                                                          ``a_partner_invariant``
-fb7   credit-partner  the data credits shown are one short                ``a_partner_data_sum``, ``a_partner_idle``
-fb8   pm              upstream L1 waits for one downstream port only      ``a_up_l1_coordinated``
-fb9   pm              a queued TLP no longer wakes its port               ``a_exit_bound``
-fb20  order-unlink    the unlink answer ignores whether the entry was     ``a_unlink_answer``
-                      still queued
-fb21  order-unlink    an unlink leaves the tail register as it was        ``a_unlink_list``
-fb22  order-unlink    an unlink that empties a list keeps its head        ``a_unlink_not_seen``
-fb23  order-unlink    an unlink misses when its list is popped in the     ``a_unlink_not_popped``
-      (unlink_pop)    same cycle
-fb40  credit-rx       a takeback leaves the header count                  ``a_rx_hdr_sum``
-fb41  credit-rx       a takeback subtracts the data of the TLP being      ``a_rx_data_sum``
-                      counted
-fb42  credit-rx       a drop returns its credits to every class           ``a_rx_hdr_field``
-fb43  credit-rx       the data check truncates the TLP's credits to       ``a_rx_data_field``
-                      8 bits
-fb44  credit-rxbound  the data check accepts one credit too many          ``a_rx_data_bound``
-fb45  credit-partner  a refund no longer returns its header credit        ``a_partner_hdr_sum``
-fb46  credit-partner  a refund returns the data of the consume port       ``a_partner_data_sum``
-fb47  credit-partner  the header credits shown are less the data          ``a_partner_hdr_field``
-                      consumed
-fb48  credit-partner  the data credits shown add the data consumed        ``a_partner_data_field``
-====  ==============  ==================================================  ==========================================
+fb60 to fb79 each change one line of the RTL so that an invariant of the
+unbounded tasks fails, and run the bounded task that asserts it. These
+invariants have no test bug of their own:
+
+* those that relate only harness registers to each other, which no change
+  of the RTL can break: ``i_relink_free``, ``i_started``, the ``i_track_``
+  and ``i_shadow_`` groups, ``i_open_link``, ``s_track_before`` and the
+  ``s_before_`` group;
+* ``s_aged_clear`` and ``s_aging_bound``, because an entry is aged only
+  after eight posted pops of its source, which 6 steps do not reach;
+* ``i_fetch_class``, ``s_ido_rank``, ``s_undo_target``, ``s_undo_rank``,
+  ``s_undo_row``, ``s_head_stamp``, ``s_second_stamp`` and
+  ``s_next_stamp``. The rows name ``i_second_info``, ``i_second_single``,
+  ``s_undo_sound`` and ``s_fence_cover`` among their assertions, but in our
+  runs another assertion of the same row failed first.
+
+====  ================  ==================================================  ==========================================
+Bug   Proof             Change                                              Fails on
+====  ================  ==================================================  ==========================================
+fb1   order-fifo        a link behind a lone head no longer fills the       ``a_fifo_order``, ``a_not_lost``
+                        successor register
+fb2   order-hold        non-posted links advance the posted stamp           ``a_completion_free``, ``a_progress``
+fb3   order-pass        RO lets any class pass posted requests              ``a_pass_rules``
+fb4   credit-rx         the overflow check accepts header or data room      ``a_rx_hdr_field``, ``a_rx_data_field``,
+                                                                            ``a_rx_invariant``
+fb5   credit-rx         a dropped TLP returns no data credits               ``a_rx_data_sum``, ``a_rx_idle``,
+                                                                            ``a_rx_invariant``
+fb6   credit-partner    a refund adds to the consumed header count          ``a_partner_hdr_sum``,
+                                                                            ``a_partner_hdr_field``,
+                                                                            ``a_partner_invariant``
+fb7   credit-partner    the data credits shown are one short                ``a_partner_data_sum``, ``a_partner_idle``
+fb8   pm                upstream L1 waits for one downstream port only      ``a_up_l1_coordinated``
+fb9   pm                a queued TLP no longer wakes its port               ``a_exit_bound``
+fb20  order-unlink      the unlink answer ignores whether the entry was     ``a_unlink_answer``
+                        still queued
+fb21  order-unlink      an unlink leaves the tail register as it was        ``a_unlink_list``
+fb22  order-unlink      an unlink that empties a list keeps its head        ``a_unlink_not_seen``
+fb23  order-unlink      an unlink misses when its list is popped in the     ``a_unlink_not_popped``
+      (unlink_pop)      same cycle
+fb40  credit-rx         a takeback leaves the header count                  ``a_rx_hdr_sum``
+fb41  credit-rx         a takeback subtracts the data of the TLP being      ``a_rx_data_sum``
+                        counted
+fb42  credit-rx         a drop returns its credits to every class           ``a_rx_hdr_field``
+fb43  credit-rx         the data check truncates the TLP's credits to       ``a_rx_data_field``
+                        8 bits
+fb44  credit-rxbound    the data check accepts one credit too many          ``a_rx_data_bound``
+fb45  credit-partner    a refund no longer returns its header credit        ``a_partner_hdr_sum``
+fb46  credit-partner    a refund returns the data of the consume port       ``a_partner_data_sum``
+fb47  credit-partner    the header credits shown are less the data          ``a_partner_hdr_field``
+                        consumed
+fb48  credit-partner    the data credits shown add the data consumed        ``a_partner_data_field``
+fb60  order-inv_fifo    the list count ignores an unlink                    ``i_count``
+fb61  order-inv_fifo    a pop moves the store's read data to the head       ``i_head``, ``i_head_info``
+                        instead of the successor
+fb62  order-inv_fifo    a link leaves the tail register as it was           ``i_tail``
+fb63  order-inv_fifo    a pop reads the next pointer of the head instead    ``i_second``, ``i_second_info``
+                        of the successor
+fb64  order-inv_fifo    the successor register stays valid when a pop or    ``i_second_source``,
+                        an unlink clears it                                 ``i_second_single``
+fb65  order-inv_fifo    an emptied list keeps its head valid                ``i_head_valid``
+fb66  order-inv_fifo    a link writes the next pointer of the entry before  ``i_next``, ``i_next_info``
+                        the tail
+fb67  order-inv_fifo    a relinked UR takes the information of the          ``i_head_info``, ``i_second_info``,
+                        forwarded link of its source                        ``i_next_info``
+fb68  order-inv_fifo    the entry before the tail is set to the linked      ``i_before_tail``
+                        entry
+fb69  order-inv_unlink  a link never marks the entry before the tail known  ``i_open_before``
+fb70  order-inv_fifo    the aged count follows the list length              ``i_aging``
+fb71  order-inv_fifo    an emptied list shows an eligible head              ``i_ready_head``
+fb72  order-inv_unlink  an unlinked posted request stays in the P linked    ``i_posted_linked``
+                        count
+fb73  order-inv_fifo    completion pops count as posted pops                ``i_posted_popped``
+fb74  order-inv_hold    the IDO table stamps a posted request one short     ``s_ido_table``
+fb75  order-inv_hold    the undo record keeps the new stamp instead of the  ``s_undo_sound``, ``s_undo_evicted``
+                        one it overwrote
+fb76  order-inv_hold    the undo record is dropped a cycle after its        ``s_undo_known``
+                        insert
+fb77  order-inv_hold    a fenced link waits for one posted request more     ``s_fence``, ``s_head_ready``,
+                                                                            ``s_fence_cover``
+fb78  order-inv_hold    non-posted links are never fenced                   ``s_unfenced``, ``s_fence_cover``
+fb79  order-inv_hold    a link to an empty list ignores a posted pop in     ``s_head_ready``
+                        the same cycle
+====  ================  ==================================================  ==========================================
 
 Run time
 ~~~~~~~~
@@ -907,7 +988,11 @@ from a clean build folder. A run with two jobs and no pinning took 127 s.
 The credit rows were measured again after the credit harness changed, each
 task alone with ``make formal-prove-credit-rx`` and the like at a load
 average near 20. The ordering rows and fb20 to fb23 were measured again once
-the harness drove the unlink, one at a time at a load average near 17.
+the harness drove the unlink, one at a time at a load average near 17. The
+invariant tasks, fb60 to fb79 and the Verilator run with the invariant
+twins were measured one at a time at a load average of 15 to 19. The whole
+target has not been timed again since they were added, and they add about
+2 minutes of solver time for the tasks and 7 minutes for the test bugs.
 
 ==============================  ==================================
 Step                            Time (s)
@@ -916,15 +1001,21 @@ order-fifo                      14, with the unlink in
 order-hold                      7, with the unlink in
 order-pass                      6, with the unlink in
 order-unlink                    9
+order-inv_fifo                  33
+order-inv_unlink                28
+order-inv_hold                  54
 credit-rx                       45, and 182 under a heavier load
 credit-rxbound                  33, and 134 under a heavier load
 credit-partner                  6
 pm                              8
-Verilator build and run         35, measured alone without pinning
+Verilator build and run         35, measured alone without pinning,
+                                82 with the invariant twins
 nine deliberate test bugs       4 to 10 each
 fb20 to fb23                    9 to 11 each
 13 credit test bugs             3 to 8 each, measured again
-whole ``make formal``           126
+fb60 to fb79                    14 to 32 each
+whole ``make formal``           126, before the invariant tasks and
+                                fb60 to fb79
 ==============================  ==================================
 
 What the proofs leave out

@@ -232,8 +232,10 @@ Outside continuous integration:
   6 steps, short of the 12 steps that fill every entry of both sources,
   unlink one and drain them (a seventh step of `order-hold` took 212 s).
   `credit-partner` is bounded at 6 steps after two attempts at k-induction
-  and one with abc pdr. The invariants of the unbounded tasks have no
-  deliberate test bugs and no SVA twins. `make formal-long` has not been
+  and one with abc pdr. Of the invariants of the unbounded tasks, those
+  that tie harness registers only, the two aging bounds (which need more
+  than 6 steps) and eight more have no deliberate test bug of their own
+  (Verification, Deliberate test bugs). `make formal-long` has not been
   run end to end (its tasks were run one at a time). The proofs leave out
   more than two sources, an IDO table of more than one row,
   `tls_credit_track`, the PME_TO_Ack collection and the routing time before
