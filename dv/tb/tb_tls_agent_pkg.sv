@@ -449,8 +449,12 @@ package tb_tls_agent_pkg;
     tb_endpoint ep[MAX_PORTS];
     tb_tlp arrived[$];
     tb_observed departed[$];
+    bit keep_log;  // keep every TLP taken whole at an ingress and seen at an egress, in order
+    tb_tlp in_log[$];
+    tb_observed out_log[$];
 
     function new();
+      keep_log = 0;
       model = new();
       root  = new(model.port[0]);
       for (int p = 1; p < MAX_PORTS; p++) ep[p] = new(p, model.port[p]);
@@ -458,6 +462,7 @@ package tb_tls_agent_pkg;
 
     function void ingress_done(tb_tlp t);
       arrived.push_back(t);
+      if (keep_log) in_log.push_back(t);
     endfunction
 
     function void egress_done(int unsigned p, tb_tlp t, longint unsigned first_cycle,
@@ -468,6 +473,7 @@ package tb_tls_agent_pkg;
       o.first_cycle = first_cycle;
       o.uncontended = uncontended;
       departed.push_back(o);
+      if (keep_log) out_log.push_back(o);
     endfunction
 
     // Predictions first, so a TLP that leaves in the cycle it arrived is known
