@@ -365,11 +365,11 @@
       for (int p = 0; p < NUM_PORTS; p++) poisoned += model.port[p].poisoned_out;
       poisoned -= poisoned_before;
       if (replay_bad)
-        $display("%s: garbled copy left no trace, replay logged once, %0d poisoned ends", label,
-                 poisoned);
+        $display("%s: garbled copy unlogged and uncounted, replay logged once, %0d poisoned ends",
+                 label, poisoned);
       else
-        $display("%s: garbled copy left no trace, replay forwarded once, %0d poisoned ends", label,
-                 poisoned);
+        $display("%s: garbled copy unlogged and uncounted, replay sent once, %0d poisoned ends",
+                 label, poisoned);
     endtask
 
     task test_review_bad_header_err();
@@ -547,10 +547,10 @@
       traffic_after_reset(s, 2);
       drain();
       if (blocked)
-        $display("%s: dropped unsent, %0d TLPs of other ports passed while port %0d was down",
-                 label, others, s);
+        $display("%s: dropped unsent, %0d other TLPs passed while port %0d was down", label,
+                 others, s);
       else
-        $display("%s: poisoned end %0d cycles after link down, %0d other TLPs passed meanwhile",
+        $display("%s: poisoned end %0d cycles after link down, %0d other TLPs passed while down",
                  label, end_cycle - down_cycle, others);
     endtask
 
