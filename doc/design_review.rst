@@ -41,9 +41,10 @@ Original plan
 6   Writes left in a sleeping port's buffer leave a credit      serious   L1 needs an empty ingress buffer, and an owed     wake_credit (an update
     update pending that nothing wakes                                     credit update wakes the port                      owed from L0s); no test
                                                                                                                             aims at L1
-7   A read behind a stream of writes starves                    serious   class rotation over P, Cpl and NP                 no test (order_np holds
-                                                                                                                            reads by credits, not
-                                                                                                                            behind a write stream)
+7   A read behind a stream of writes starves                    serious   class rotation over P, Cpl and NP                 review_read_stream (reads
+                                                                                                                            among write streams from
+                                                                                                                            port 0 and from two
+                                                                                                                            downstream ports)
 8   Static credits cover about half of a 1 us round trip        serious   replaced by fixed credits per type sized for a 1  credit_rtt
                                                                           us round trip (Revised buffer)
 9   A port reset acts on INTx and PME_TO_Ack at once and lets   serious   a reset marker in the port's posted list          intx_reset, pme_reset
@@ -76,9 +77,10 @@ Second reading
 2   Three egresses reading one downstream buffer keep a bank    serious   a word that waited one cycle is written with      tb_tls_credit
     busy, and the holding register is overrun                             priority and the read retries
 3   A bit error in a header is logged as malformed, and the     serious   logging, answers and credit return of a dropped   rx_err (replays and
-    replay rule conflicts with the credit return                          TLP wait for its last beat, and a TLP with the    credits); no test ends a
-                                                                          RX error flag is discarded silently               malformed header with the
-                                                                                                                            flag
+    replay rule conflicts with the credit return                          TLP wait for its last beat, and a TLP with the    credits),
+                                                                          RX error flag is discarded silently               review_bad_header_err
+                                                                                                                            (malformed headers ending
+                                                                                                                            with the flag)
 4   Loans stay with an idle type and starve the active one,     serious   loans removed, fixed credits per type             tb_tls_credit (credits
     and credits never return to their advertised values                                                                     back at idle)
 5   Slots of Max_Payload_Size leave half the buffer unused for  serious   built later: payload in 64-byte chunks from one   credit_rtt, tb_tls_credit
@@ -103,9 +105,10 @@ Revised plan
                                                                                                                             with digests)
 3   A port reset during reception leaves an egress waiting for  serious   the buffer ends the open entry as failed, and     tb_tls_credit (open entry
     the rest of a cut-through TLP                                         complete TLPs drain before the clear              failed at a port reset),
-                                                                                                                            reset_rx_drain; no
-                                                                                                                            top-level test aims at a
-                                                                                                                            TLP in reception
+                                                                                                                            reset_rx_drain,
+                                                                                                                            review_reset_rx (link down
+                                                                                                                            while a TLP is forwarded
+                                                                                                                            cut-through)
 4   NP requests queued for a port that resets get no            serious   built later: a UR completion for each, relinked   reset_np, reset_cut_np
     completion                                                            into its source's completion list (Port reset
                                                                           answers below)
@@ -121,10 +124,11 @@ Revised plan
     applied                                                               requests without the flag
 9   Six-bit received data credits lose the credits of long      serious   received credits counted in 9 bits                tb_tls_credit
     malformed TLPs
-10  The arbiter picks a source before checking credits, so a    serious   only sources with an eligible head that passes    order_np (one source
-    blocked request of one source holds another's writes                  the credit check compete                          only); no test checks
-                                                                                                                            another source's writes
-                                                                                                                            at that egress
+10  The arbiter picks a source before checking credits, so a    serious   only sources with an eligible head that passes    order_np (one source),
+    blocked request of one source holds another's writes                  the credit check compete                          review_np_blocked_peer
+                                                                                                                            (another source's writes
+                                                                                                                            and completions pass a
+                                                                                                                            blocked request)
 11  Cut-through from a slower port cannot keep the transmit     serious   the transmit stream may have idle cycles inside   latency, mem_up
     stream unbroken inside a TLP                                          a TLP, as the receive stream may
 12  Fixed per-type credits cover about half of a 1 us round     serious   resolved by the revised buffer below, with fixed  credit_rtt (not 64-byte
@@ -265,10 +269,11 @@ no RTL. Row 1 was then checked against the RTL, and rows 2 and 3 were fixed.
 ==  ==========================================================  ========  ====================================================  ==========================
 #   Failing case                                                Severity  Fix                                                   Covered by
 ==  ==========================================================  ========  ====================================================  ==========================
-1   A TLP that is never stored ends with the RX error flag      serious   none needed: the egresses take the entry being        no test (read in the RTL
-    while the early failure check names the entry being                   written as failed only while the buffer shows a       only)
-    written, so the last stored (clean) TLP is dropped                    write in progress, and a TLP that is never stored
-                                                                          starts none. The notes now say so
+1   A TLP that is never stored ends with the RX error flag      serious   none needed: the egresses take the entry being        review_unstored_err (gaps
+    while the early failure check names the entry being                   written as failed only while the buffer shows a       of 0 to 3 cycles at the
+    written, so the last stored (clean) TLP is dropped                    write in progress, and a TLP that is never stored     ports; whether they meet
+                                                                          starts none. The notes now say so                     the entry being written is
+                                                                                                                                not visible there)
 2   A TLP routed to a live port waits at its source buffer's    serious   the egress drains until no source holds a word 0      reset_held_route,
     input (no free header entry, because discarded copies                 routed to it that its buffer has not taken, and a     reset_held_peer
     hold the spares) past that port's reset and drain, and                link in flight counts as queued

@@ -87,373 +87,393 @@ register contents (``+verilator+rand+reset+2``).
 Tests
 -----
 
-====================  ==========================================================
-Test                  What it does
-====================  ==========================================================
-smoke                 configuration read of the upstream bridge
-enum                  enumeration, every listed register of every bridge and
-                      the capability chain
-cfg                   configuration reads and writes of the switch and through
-                      it, Type 1 to Type 0 conversion
-mem_down, mem_up      memory writes and reads with split completions, down,
-                      up and to peers
-ur                    unroutable requests answered with UR completions
-cross4k               a request crossing a 4 KB boundary is dropped and logged
-msg                   INTx wires, power messages and error messages
-latency               single TLPs through an idle switch in both directions,
-                      16-cycle target
-throughput            max-payload posted writes from port 0 spread over the
-                      downstream ports, 95% target
-random                mixed random traffic with backpressure from every agent
-rx_err                TLPs ended with the RX error flag on every port, replays
-order_np              NP credits withheld at one port while posted writes and
-                      completions must pass
-power, power_refuse   ASPM entry and exit, refused and delayed requests, the
-                      32-cycle upstream L1 target
-clock_gate            one downstream port carries max-payload writes both ways
-                      at half its line rate while the others sleep, and the
-                      idle ports' clock enables are counted, 95% target
-up_l1                 seven kinds of last TLP, among them ones that wake a
-                      downstream port, each followed by upstream L1 with the
-                      reset timers, first with ASPM L1 on port 0 and then
-                      with L0s and L1, 32-cycle target
-l1_race               TLPs sent into an outstanding L1 request of a
-                      downstream port and of port 0, at every offset across
-                      the partner's answer
-wake_up_link          a downstream partner leaves L1 with nothing to send
-                      while port 0 sleeps: port 0's ``pm_exit`` within 12
-                      cycles of the link leaving L1
-wake_traffic          root writes and reads, peer writes and writes to the
-                      host for sleeping egresses, in L0s and in L1:
-                      ``pm_exit`` within the exit bound
-wake_credit           a max-payload TLP held at its egress by ``tx_ready``
-                      leaves while its ingress port, port 0 or a downstream
-                      port, sits in L0s, and the DLL takes no update until
-                      ``pm_exit``: ``pm_exit`` within 12 cycles of its last
-                      beat. A pass whose update was sent before the port
-                      slept is not counted
-pme_sleep             PME_Turn_Off while a PM_PME from a sleeping port is on
-                      its way upstream, with a slow port and a slow root
-pme_none              PME_Turn_Off with every downstream port down or in
-                      Secondary Bus Reset
-pme_reset             a port reset by link down or Secondary Bus Reset while it
-                      owes a PME_TO_Ack and its Assert_INTA waits behind its
-                      writes
-d3hot_l1              L1 entry of bridges in D3hot with ASPM off and the
-                      entry timers at 255, configuration reads and PM_PME
-                      through them
-pm_link_up            a downstream link comes up around the cycle port 0
-                      would request L1
-pm_link_down          a downstream link in L0 that owes a PME_TO_Ack goes
-                      down while the rest of the switch sleeps
-pme_stray_reset       port resets with no PME_Turn_Off outstanding, behind
-                      writes to a stalled port 0
-pme_stale_marker      a port comes back up while its reset is still queued
-                      behind its writes, then owes an answer of its own
-pme_reset_pme         a port resets after PME_Turn_Off with its PM_PME still
-                      queued toward a stalled port 0
-pme_late_up           a downstream link comes up after PME_Turn_Off was
-                      queued and owes nothing
-pme_wake              PME_Turn_Off from an awake root to sleeping downstream
-                      ports
-pme_double_reset      a port resets while its writes wait at port 0 for posted
-                      credits, comes back, owes an answer to a PME_Turn_Off
-                      it cannot receive yet and resets again: one PME_TO_Ack,
-                      behind its writes, by link down and Secondary Bus Reset
-pme_reset_window      the case above, then a second PME_Turn_Off, a root
-                      write and read and a peer write routed to the port
-                      while its second reset's effects wait: no copy, the
-                      TLPs ended at ingress, one PME_TO_Ack for both rounds;
-                      also with no PME_Turn_Off between the resets
-pme_reset_race        the only live port's reset condition (link down or
-                      Secondary Bus Reset) from 20 cycles before to 10 cycles
-                      after PME_Turn_Off arrives: one PME_TO_Ack every time
-pme_dead_merge        a port that owes sends PM_PME behind writes held at
-                      port 0 and goes down, then a PME_Turn_Off finds no live
-                      port: one PME_TO_Ack, after the PM_PME
-pme_held_reset        a port that owes is held in reset while a second round
-                      goes to the other port only, as one collection (its
-                      writes held at port 0) and as two
-pme_malformed         PME_Turn_Off one dword long or short, with routing 111
-                      or a payload above Max_Payload_Size, alone and during a
-                      collection: logged and not answered, then its replay
-                      answered once; a first copy ended with the RX error flag
-                      and one with TC 7 answered once
-pme_ack_merge         two or three rounds answered in full while port 0 has
-                      no posted credits, the later ones also with no live
-                      port: one PME_TO_Ack
-pme_take_reset        port 1's link drops for a few cycles, from 4 cycles
-                      before to 20 after PME_Turn_Off is taken, while port 2
-                      withholds its answer: no copy on port 1's new link, and
-                      one PME_TO_Ack after port 2's answer
-pme_ack_link          the answer that completes a collection and a second
-                      PME_Turn_Off from 12 cycles apart one way to 12 the
-                      other: either one PME_TO_Ack after the second round's
-                      answers or one before and one after them, never a
-                      lost round
-pme_marker_copy       two resets of port 1 with its writes held at port 0,
-                      then PME_Turn_Off 0 to 32 cycles after port 0 is
-                      released, across the link of the second marker: where
-                      port 1 got the copy, no PME_TO_Ack until it answers
-pme_join_answer       a port owes from the first PME_Turn_Off while the
-                      second round's copy waits behind root writes at its
-                      egress: its answer counts for both, and one PME_TO_Ack
-                      leaves before the copy, which follows the writes
-reset_link_down       a downstream link drops under traffic
-reset_sbr             Secondary Bus Reset under traffic
-reset_hot             upstream hot reset under traffic
-reset_core            ``rst_ni`` under traffic
-aer_4k                requests crossing a 4 KB boundary at every port: dropped,
-                      logged as Malformed TLP with the first error pointer and
-                      the header log, Device Status, and ERR_FATAL or
-                      ERR_NONFATAL with the bridge's ID as severity, mask,
-                      Device Control and SERR# Enable decide
-aer_enables           UR on posted and non-posted requests, malformed,
-                      unexpected completion and poisoned TLP at every port,
-                      with each reporting enable, SERR# Enable, mask, severity
-                      and advisory mask flipped from all on and from all off;
-                      RW1C clearing, sticky fields kept over hot reset and
-                      cleared by ``rst_ni``
-err_fwd               ERR_COR, ERR_NONFATAL and ERR_FATAL from below under
-                      random SERR# Enable bits, some replayed, Secondary Status
-acs_redirect          peer requests and completions (with and without RO) under
-                      every ACS control, spoofed requester IDs answered with CA
-                      or dropped and logged
-intx_multi            INTx from several ports on one upstream wire and on
-                      different wires, repeated and random changes
-intx_reset            a port reset releasing its wires behind its posted
-                      writes to port 0, with and without another port holding
-                      the same upstream wire
-msi                   the slot event of every downstream bridge with its MSI
-                      address (32 and 64 bits) and data, each of the five
-                      enables off and then on again with the event pending, and
-                      no MSI from the upstream bridge
-msi_staged            a slot event's MSI held at port 0 by withheld posted
-                      credits while its address (32 to 64 bits and back) and
-                      data are rewritten: it carries the new values
-err_merge             errors of two kinds repeated at every bridge while port 0
-                      has no posted credits, one message of each kind sent
-intx_burst            one to five changes of one wire while port 0 has no
-                      posted credits: at most two messages, alternating, ending
-                      at the wire's level
-regs_header           every macro of ``sw/tls_regs.h`` against the register
-                      section
-reset_np              non-posted requests (memory and I/O reads, I/O writes,
-                      configuration reads, peer reads) held at a port by
-                      withheld credits while it resets, once by Secondary Bus
-                      Reset and once by link down, with the endpoint's own
-                      completions and writes in flight
-locked                MRdLk and CplDLk, peer traffic held at the locked egress
-                      while the root's passes, Unlock, the lock cleared by a
-                      port reset, and MRdLk from a downstream port answered UR
-locked_cpl            the device behind a locked egress sends a read into the
-                      upstream hole, one into its own window, a configuration
-                      read and an MRdLk: each UR completion leaves only after
-                      the Unlock
-bus_rewrite           bus ranges of the downstream bridges rewritten 40 times
-                      while completions, ID-routed messages and configuration
-                      requests flow from the root and the endpoints
-cfg_rx_err            configuration writes to every bridge that end with the
-                      RX error flag, with a corrupted first copy that would set
-                      Secondary Bus Reset, move a window or capture another
-                      bus, and their replays, under traffic
-cfg_late_beat         a peer write whose second beat arrives 16 or more cycles
-                      after a write to P2P request redirect, one whose first
-                      256 bits arrived before it, and one inside the window
-ct_err                a broadcast with data and unicast writes down and up
-                      that fail after cut-through began (RX error flag, two
-                      dwords short or long, a beat short or long), with egresses
-                      started, short of credits and with ``tx_ready`` low, and
-                      the partner's credits counted after a poisoned end
-fail_np_head          a read held at port 1 by its partner's withheld NP credit,
-                      then ten AtomicOps of nine dwords from port 0 to that port
-                      that end with the RX error flag among posted writes to
-                      every port: the writes arrive past the held read, receive
-                      takes everything, and each replay (held by the DLL until
-                      the read is released) completes exactly once
-fail_len_early        eight writes from port 0 one beat or two dwords short or
-                      long, sent while port 1 has no posted credits, among
-                      writes to port 2: nothing of them leaves, port 0's
-                      credits come back while port 1 is still blocked, the
-                      first is logged as Malformed TLP, and the corrected copies
-                      arrive once
-fail_bcast_early      the same with broadcast messages to downstream ports that
-                      all lack posted credits, every second one ended with the
-                      RX error flag and replayed once to every port
-overflow_p            port 0's posted credits used up by writes held at port 1,
-                      then a max-payload write beyond them: dropped, logged as
-                      Receiver Overflow with Fatal Error Detected and ERR_FATAL,
-                      and no credit returned
-overflow_np           the same with memory reads and port 0's non-posted header
-                      credits
-overflow_pme          a PME_Turn_Off beyond port 0's posted header credits: not
-                      forwarded and never answered, and a later one answered
-                      once
-upstream_rate         every downstream port writing upstream at its link rate,
-                      then one port at a beat every cycle read cut-through by
-                      the upstream egress, throughput printed
-credit_rtt            UpdateFC values held 533 cycles (1 us) while the sender
-                      offers posted writes alone or completions alone of 128,
-                      256 and Max_Payload_Size bytes at its link rate, into
-                      port 0 and into port 1, failing below 95% of the
-                      offered beats
-reset_peer_sbr        Secondary Bus Reset of the upstream bridge while a root
-                      read and a peer read from port 1 wait at port 2 for NP
-                      credits, once alone and once with an AtomicOp from port
-                      1 still arriving: one UR for the root, nothing for port
-                      1, and port 1 back with traffic both ways
-reset_source_down     port 1's link drops and returns while its peer read
-                      waits at port 2, port 1 must keep ``fc_init_ready`` low,
-                      then Secondary Bus Reset of port 2: no completion for
-                      the old read, both ports back with traffic
-reset_sbr_pulse       Secondary Bus Reset of the upstream bridge set and
-                      cleared by two back-to-back writes while 8 to 14 of
-                      port 0's reads and configuration reads wait at the
-                      downstream ports, short of NP credits or offered to a
-                      slow DLL, then new reads to the same ports, four rounds
-reset_port_pulse      the same with a downstream bridge's Secondary Bus Reset,
-                      whose new reads wait in port 0's queue right behind the
-                      two writes
-reset_cut_np          a twelve-dword AtomicOp cut off after its first beat by
-                      link down and by Secondary Bus Reset gets no
-                      completion, and the AtomicOp and read queued behind it
-                      get one UR each
-reset_posted_log      posted writes from the root and from a peer dropped from
-                      a resetting port's queue, by Secondary Bus Reset and by
-                      link down, leave the error status of the source and
-                      egress bridges unchanged
-reset_held_route      port 1 gives one credit of each type and returns none,
-                      five other downstream ports hold ``tx_ready`` low, each
-                      offering the first beat of an AtomicOp from port 0
-                      that then ends with ``rx_err``, port 0's partner spends
-                      all but one header credit on TLPs for port 1, and a
-                      CplD, MWr or MRd of one beat for port 2 arrives. The
-                      test fails unless its last beat is taken and it is
-                      still not sent when port 2's link drops, and it prints
-                      the cycles between the two. Port 1 and the stalled
-                      ports are released after the reset. The TLP never
-                      reaches port 2, the MRd gets one UR, each replay
-                      completes once, and port 2 comes back with traffic
-                      both ways. At most one failed request waits at each
-                      egress, so only the eight-port build has enough
-                      egresses to use up the four spare entries
-reset_held_peer       the same from port 3 with TLPs of two beats, where
-                      port 2 resets by Secondary Bus Reset for two of the
-                      kinds and by link down for one
-reset_held_more       ``reset_held_route`` with six failed requests held, at
-                      ports 3 to 8, so the TLP for port 2 waits longer for its
-                      entry
-reset_held_upsize     ``reset_held_route`` from downstream port 1 with port 3
-                      giving the credits. TLPs of four to six words in all
-                      that end with ``rx_err`` fill the pipeline ahead of the
-                      buffer, each returning the last credit to the next, and
-                      a CplD, MWr or MRd of one word for port 2 follows them.
-                      The test fails unless some round sees ``rx_ready`` of
-                      port 1 low from the cycle after that TLP and port 2's
-                      link drop before it has left. The TLP was taken while
-                      port 2 was live, so it never reaches the new link and
-                      the MRd gets one UR
-reset_poison_np       an AtomicOp offered at port 1 with ``tx_ready`` low that
-                      ends with the RX error flag before its first beat is
-                      taken, a read from the same or the other source waiting
-                      behind it, and port 1's DLL taking the AtomicOp poisoned
-                      and then stopping. The link drops 0 to 12 cycles after
-                      the poisoned end: one UR for the read, the replay done
-                      once after the port is back, from port 0 and from a
-                      peer. The test fails unless some round showed the whole
-                      window at the ports
-reset_rx_drain        a downstream link dropped 0 to 15 cycles after the last
-                      beat of a write from that port to port 0, with port 0's
-                      egress open and stalled: the write is forwarded every
-                      time, and the sweep fails unless some drop came before
-                      the write had left
-route_kinds           from every downstream port, I/O writes and reads to
-                      every peer and vendor messages routed by ID and by
-                      address to every other port, and messages routed by
-                      address from the root to every downstream port
-reset_up_down         the upstream link drops under traffic, then a
-                      configuration read in the first cycle it is back
-power_retry           ASPM with entry timers of 16 cycles and no hysteresis,
-                      60% of power requests refused, light random traffic,
-                      every port refused at least once
-order_ido             posted writes from one port held at each egress by the
-                      partner's credits, then a read and a completion with
-                      IDO from a second ID of that port and a completion
-                      with RO, which may pass them
-io_host               I/O writes and reads from every endpoint to host I/O
-                      space above the switch's windows, and from the root to
-                      every endpoint, with partial byte enables: each read
-                      returns what was written
-cfg_below             every downstream bridge given 16 buses, then Type 1
-                      writes and reads to buses above its secondary bus,
-                      which leave that port unchanged and are answered UR by
-                      the endpoint
-acs_bridges           source validation at every downstream bridge: a read
-                      with a foreign requester bus gets CA, a write is
-                      dropped, the status, first error pointer and header
-                      log name the read
-credit_zero_data      at every port the partner keeps its credits, and 64-byte
-                      writes, I/O writes or 64-byte completions use its data
-                      credits up with headers left: one more TLP of the
-                      class waits until the credits return
-owed_sleep            port 0's partner frees the credits of the last TLP
-                      only once every link is in L1, and must wake port 0
-                      to send the update, which later writes need
-pme_mix               PME_Turn_Off with port 1 down and the other ports in
-                      L1, and with port 2 awake beside them (its partner
-                      refuses every power request): one PME_TO_Ack
-bcast_poison          a broadcast with data from port 0 held before its last
-                      beat until every downstream egress has begun it, then
-                      ended with the RX error flag or two dwords short:
-                      every copy ends poisoned
-overflow_down         posted credits of each downstream port used up by
-                      writes held at a peer, then one more max-payload
-                      write: dropped, logged as Receiver Overflow at that
-                      bridge with ERR_FATAL, and no credit returned
-reset_drain_fail      an AtomicOp for port 1, held there by its partner's only
-                      NP credit, whose source holds back its last beat while
-                      port 1 resets and drains. It then ends with ``rx_err``
-                      or two dwords short and must get no completion, with
-                      the credits of its port back and each replay or
-                      corrected copy completed once. Port 0 as source with
-                      link down, port 2 with Secondary Bus Reset and link
-                      down, and one control round each that ends cleanly
-                      and gets one UR. At the end every port must reach L1,
-                      which it can only with an empty buffer
-reset_core_phase      ``rst_ni`` while a downstream port receives a
-                      max-payload write, while one transmits one to a slow
-                      DLL, with a root read held at a port whose DLL takes
-                      nothing, and with a PME_TO_Ack collection open. The
-                      reset falls on a rising edge so the coverage monitor
-                      sees the TLP it cuts
-reset_hot_phase       the same phases with upstream hot reset
-reset_up_phase        the upstream link going down when idle and in the same
-                      phases, then with port 0 in L1 (every port asleep), in
-                      L0s and with an L0s request its partner has not yet
-                      answered
-power_link_down       each downstream link going down in L0s, in L1, and with
-                      an L0s or an L1 request that its partner answers only
-                      after 200 cycles, then back with a write from the
-                      device in its first cycle and traffic both ways
-malformed             header checks from port 0 and port 1: payload above
-                      Max_Payload_Size, byte enables and I/O fields, message
-                      routing 110, lengths that disagree with the header; each
-                      is dropped and logged and traffic continues
-window_move           a downstream memory window moved while the root and the
-                      endpoints keep writing; a read of the old window gets
-                      UR, and the new window and the restored one forward
-d3hot                 a bridge in D3hot: memory requests through it both ways
-                      get UR, configuration and PM_PME pass, and traffic
-                      resumes in D0
-intx_pulse            an INTx assert and deassert pair sent behind writes the
-                      root holds back, so the upstream wire changes twice
-acs                   ACS source validation (completer abort for a foreign
-                      requester bus) and peer request and completion
-                      redirects to the root at one downstream bridge
-rx_err_tail           a one-beat write with the RX error flag right behind a
-                      max-payload write from port 0, so its verdict arrives
-                      while the long write is still passing cut-through
-====================  ==========================================================
+=======================  ==========================================================
+Test                     What it does
+=======================  ==========================================================
+smoke                    configuration read of the upstream bridge
+enum                     enumeration, every listed register of every bridge and
+                         the capability chain
+cfg                      configuration reads and writes of the switch and through
+                         it, Type 1 to Type 0 conversion
+mem_down, mem_up         memory writes and reads with split completions, down,
+                         up and to peers
+ur                       unroutable requests answered with UR completions
+cross4k                  a request crossing a 4 KB boundary is dropped and logged
+msg                      INTx wires, power messages and error messages
+latency                  single TLPs through an idle switch in both directions,
+                         16-cycle target
+throughput               max-payload posted writes from port 0 spread over the
+                         downstream ports, 95% target
+random                   mixed random traffic with backpressure from every agent
+rx_err                   TLPs ended with the RX error flag on every port, replays
+order_np                 NP credits withheld at one port while posted writes and
+                         completions must pass
+power, power_refuse      ASPM entry and exit, refused and delayed requests, the
+                         32-cycle upstream L1 target
+clock_gate               one downstream port carries max-payload writes both ways
+                         at half its line rate while the others sleep, and the
+                         idle ports' clock enables are counted, 95% target
+up_l1                    seven kinds of last TLP, among them ones that wake a
+                         downstream port, each followed by upstream L1 with the
+                         reset timers, first with ASPM L1 on port 0 and then
+                         with L0s and L1, 32-cycle target
+l1_race                  TLPs sent into an outstanding L1 request of a
+                         downstream port and of port 0, at every offset across
+                         the partner's answer
+wake_up_link             a downstream partner leaves L1 with nothing to send
+                         while port 0 sleeps: port 0's ``pm_exit`` within 12
+                         cycles of the link leaving L1
+wake_traffic             root writes and reads, peer writes and writes to the
+                         host for sleeping egresses, in L0s and in L1:
+                         ``pm_exit`` within the exit bound
+wake_credit              a max-payload TLP held at its egress by ``tx_ready``
+                         leaves while its ingress port, port 0 or a downstream
+                         port, sits in L0s, and the DLL takes no update until
+                         ``pm_exit``: ``pm_exit`` within 12 cycles of its last
+                         beat. A pass whose update was sent before the port
+                         slept is not counted
+pme_sleep                PME_Turn_Off while a PM_PME from a sleeping port is on
+                         its way upstream, with a slow port and a slow root
+pme_none                 PME_Turn_Off with every downstream port down or in
+                         Secondary Bus Reset
+pme_reset                a port reset by link down or Secondary Bus Reset while it
+                         owes a PME_TO_Ack and its Assert_INTA waits behind its
+                         writes
+d3hot_l1                 L1 entry of bridges in D3hot with ASPM off and the
+                         entry timers at 255, configuration reads and PM_PME
+                         through them
+pm_link_up               a downstream link comes up around the cycle port 0
+                         would request L1
+pm_link_down             a downstream link in L0 that owes a PME_TO_Ack goes
+                         down while the rest of the switch sleeps
+pme_stray_reset          port resets with no PME_Turn_Off outstanding, behind
+                         writes to a stalled port 0
+pme_stale_marker         a port comes back up while its reset is still queued
+                         behind its writes, then owes an answer of its own
+pme_reset_pme            a port resets after PME_Turn_Off with its PM_PME still
+                         queued toward a stalled port 0
+pme_late_up              a downstream link comes up after PME_Turn_Off was
+                         queued and owes nothing
+pme_wake                 PME_Turn_Off from an awake root to sleeping downstream
+                         ports
+pme_double_reset         a port resets while its writes wait at port 0 for posted
+                         credits, comes back, owes an answer to a PME_Turn_Off
+                         it cannot receive yet and resets again: one PME_TO_Ack,
+                         behind its writes, by link down and Secondary Bus Reset
+pme_reset_window         the case above, then a second PME_Turn_Off, a root
+                         write and read and a peer write routed to the port
+                         while its second reset's effects wait: no copy, the
+                         TLPs ended at ingress, one PME_TO_Ack for both rounds;
+                         also with no PME_Turn_Off between the resets
+pme_reset_race           the only live port's reset condition (link down or
+                         Secondary Bus Reset) from 20 cycles before to 10 cycles
+                         after PME_Turn_Off arrives: one PME_TO_Ack every time
+pme_dead_merge           a port that owes sends PM_PME behind writes held at
+                         port 0 and goes down, then a PME_Turn_Off finds no live
+                         port: one PME_TO_Ack, after the PM_PME
+pme_held_reset           a port that owes is held in reset while a second round
+                         goes to the other port only, as one collection (its
+                         writes held at port 0) and as two
+pme_malformed            PME_Turn_Off one dword long or short, with routing 111
+                         or a payload above Max_Payload_Size, alone and during a
+                         collection: logged and not answered, then its replay
+                         answered once; a first copy ended with the RX error flag
+                         and one with TC 7 answered once
+pme_ack_merge            two or three rounds answered in full while port 0 has
+                         no posted credits, the later ones also with no live
+                         port: one PME_TO_Ack
+pme_take_reset           port 1's link drops for a few cycles, from 4 cycles
+                         before to 20 after PME_Turn_Off is taken, while port 2
+                         withholds its answer: no copy on port 1's new link, and
+                         one PME_TO_Ack after port 2's answer
+pme_ack_link             the answer that completes a collection and a second
+                         PME_Turn_Off from 12 cycles apart one way to 12 the
+                         other: either one PME_TO_Ack after the second round's
+                         answers or one before and one after them, never a
+                         lost round
+pme_marker_copy          two resets of port 1 with its writes held at port 0,
+                         then PME_Turn_Off 0 to 32 cycles after port 0 is
+                         released, across the link of the second marker: where
+                         port 1 got the copy, no PME_TO_Ack until it answers
+pme_join_answer          a port owes from the first PME_Turn_Off while the
+                         second round's copy waits behind root writes at its
+                         egress: its answer counts for both, and one PME_TO_Ack
+                         leaves before the copy, which follows the writes
+reset_link_down          a downstream link drops under traffic
+reset_sbr                Secondary Bus Reset under traffic
+reset_hot                upstream hot reset under traffic
+reset_core               ``rst_ni`` under traffic
+aer_4k                   requests crossing a 4 KB boundary at every port: dropped,
+                         logged as Malformed TLP with the first error pointer and
+                         the header log, Device Status, and ERR_FATAL or
+                         ERR_NONFATAL with the bridge's ID as severity, mask,
+                         Device Control and SERR# Enable decide
+aer_enables              UR on posted and non-posted requests, malformed,
+                         unexpected completion and poisoned TLP at every port,
+                         with each reporting enable, SERR# Enable, mask, severity
+                         and advisory mask flipped from all on and from all off;
+                         RW1C clearing, sticky fields kept over hot reset and
+                         cleared by ``rst_ni``
+err_fwd                  ERR_COR, ERR_NONFATAL and ERR_FATAL from below under
+                         random SERR# Enable bits, some replayed, Secondary Status
+acs_redirect             peer requests and completions (with and without RO) under
+                         every ACS control, spoofed requester IDs answered with CA
+                         or dropped and logged
+intx_multi               INTx from several ports on one upstream wire and on
+                         different wires, repeated and random changes
+intx_reset               a port reset releasing its wires behind its posted
+                         writes to port 0, with and without another port holding
+                         the same upstream wire
+msi                      the slot event of every downstream bridge with its MSI
+                         address (32 and 64 bits) and data, each of the five
+                         enables off and then on again with the event pending, and
+                         no MSI from the upstream bridge
+msi_staged               a slot event's MSI held at port 0 by withheld posted
+                         credits while its address (32 to 64 bits and back) and
+                         data are rewritten: it carries the new values
+err_merge                errors of two kinds repeated at every bridge while port 0
+                         has no posted credits, one message of each kind sent
+intx_burst               one to five changes of one wire while port 0 has no
+                         posted credits: at most two messages, alternating, ending
+                         at the wire's level
+regs_header              every macro of ``sw/tls_regs.h`` against the register
+                         section
+reset_np                 non-posted requests (memory and I/O reads, I/O writes,
+                         configuration reads, peer reads) held at a port by
+                         withheld credits while it resets, once by Secondary Bus
+                         Reset and once by link down, with the endpoint's own
+                         completions and writes in flight
+locked                   MRdLk and CplDLk, peer traffic held at the locked egress
+                         while the root's passes, Unlock, the lock cleared by a
+                         port reset, and MRdLk from a downstream port answered UR
+locked_cpl               the device behind a locked egress sends a read into the
+                         upstream hole, one into its own window, a configuration
+                         read and an MRdLk: each UR completion leaves only after
+                         the Unlock
+bus_rewrite              bus ranges of the downstream bridges rewritten 40 times
+                         while completions, ID-routed messages and configuration
+                         requests flow from the root and the endpoints
+cfg_rx_err               configuration writes to every bridge that end with the
+                         RX error flag, with a corrupted first copy that would set
+                         Secondary Bus Reset, move a window or capture another
+                         bus, and their replays, under traffic
+cfg_late_beat            a peer write whose second beat arrives 16 or more cycles
+                         after a write to P2P request redirect, one whose first
+                         256 bits arrived before it, and one inside the window
+ct_err                   a broadcast with data and unicast writes down and up
+                         that fail after cut-through began (RX error flag, two
+                         dwords short or long, a beat short or long), with egresses
+                         started, short of credits and with ``tx_ready`` low, and
+                         the partner's credits counted after a poisoned end
+fail_np_head             a read held at port 1 by its partner's withheld NP credit,
+                         then ten AtomicOps of nine dwords from port 0 to that port
+                         that end with the RX error flag among posted writes to
+                         every port: the writes arrive past the held read, receive
+                         takes everything, and each replay (held by the DLL until
+                         the read is released) completes exactly once
+fail_len_early           eight writes from port 0 one beat or two dwords short or
+                         long, sent while port 1 has no posted credits, among
+                         writes to port 2: nothing of them leaves, port 0's
+                         credits come back while port 1 is still blocked, the
+                         first is logged as Malformed TLP, and the corrected copies
+                         arrive once
+fail_bcast_early         the same with broadcast messages to downstream ports that
+                         all lack posted credits, every second one ended with the
+                         RX error flag and replayed once to every port
+overflow_p               port 0's posted credits used up by writes held at port 1,
+                         then a max-payload write beyond them: dropped, logged as
+                         Receiver Overflow with Fatal Error Detected and ERR_FATAL,
+                         and no credit returned
+overflow_np              the same with memory reads and port 0's non-posted header
+                         credits
+overflow_pme             a PME_Turn_Off beyond port 0's posted header credits: not
+                         forwarded and never answered, and a later one answered
+                         once
+upstream_rate            every downstream port writing upstream at its link rate,
+                         then one port at a beat every cycle read cut-through by
+                         the upstream egress, throughput printed
+credit_rtt               UpdateFC values held 533 cycles (1 us) while the sender
+                         offers posted writes alone or completions alone of 128,
+                         256 and Max_Payload_Size bytes at its link rate, into
+                         port 0 and into port 1, failing below 95% of the
+                         offered beats
+reset_peer_sbr           Secondary Bus Reset of the upstream bridge while a root
+                         read and a peer read from port 1 wait at port 2 for NP
+                         credits, once alone and once with an AtomicOp from port
+                         1 still arriving: one UR for the root, nothing for port
+                         1, and port 1 back with traffic both ways
+reset_source_down        port 1's link drops and returns while its peer read
+                         waits at port 2, port 1 must keep ``fc_init_ready`` low,
+                         then Secondary Bus Reset of port 2: no completion for
+                         the old read, both ports back with traffic
+reset_sbr_pulse          Secondary Bus Reset of the upstream bridge set and
+                         cleared by two back-to-back writes while 8 to 14 of
+                         port 0's reads and configuration reads wait at the
+                         downstream ports, short of NP credits or offered to a
+                         slow DLL, then new reads to the same ports, four rounds
+reset_port_pulse         the same with a downstream bridge's Secondary Bus Reset,
+                         whose new reads wait in port 0's queue right behind the
+                         two writes
+reset_cut_np             a twelve-dword AtomicOp cut off after its first beat by
+                         link down and by Secondary Bus Reset gets no
+                         completion, and the AtomicOp and read queued behind it
+                         get one UR each
+reset_posted_log         posted writes from the root and from a peer dropped from
+                         a resetting port's queue, by Secondary Bus Reset and by
+                         link down, leave the error status of the source and
+                         egress bridges unchanged
+reset_held_route         port 1 gives one credit of each type and returns none,
+                         five other downstream ports hold ``tx_ready`` low, each
+                         offering the first beat of an AtomicOp from port 0
+                         that then ends with ``rx_err``, port 0's partner spends
+                         all but one header credit on TLPs for port 1, and a
+                         CplD, MWr or MRd of one beat for port 2 arrives. The
+                         test fails unless its last beat is taken and it is
+                         still not sent when port 2's link drops, and it prints
+                         the cycles between the two. Port 1 and the stalled
+                         ports are released after the reset. The TLP never
+                         reaches port 2, the MRd gets one UR, each replay
+                         completes once, and port 2 comes back with traffic
+                         both ways. At most one failed request waits at each
+                         egress, so only the eight-port build has enough
+                         egresses to use up the four spare entries
+reset_held_peer          the same from port 3 with TLPs of two beats, where
+                         port 2 resets by Secondary Bus Reset for two of the
+                         kinds and by link down for one
+reset_held_more          ``reset_held_route`` with six failed requests held, at
+                         ports 3 to 8, so the TLP for port 2 waits longer for its
+                         entry
+reset_held_upsize        ``reset_held_route`` from downstream port 1 with port 3
+                         giving the credits. TLPs of four to six words in all
+                         that end with ``rx_err`` fill the pipeline ahead of the
+                         buffer, each returning the last credit to the next, and
+                         a CplD, MWr or MRd of one word for port 2 follows them.
+                         The test fails unless some round sees ``rx_ready`` of
+                         port 1 low from the cycle after that TLP and port 2's
+                         link drop before it has left. The TLP was taken while
+                         port 2 was live, so it never reaches the new link and
+                         the MRd gets one UR
+reset_poison_np          an AtomicOp offered at port 1 with ``tx_ready`` low that
+                         ends with the RX error flag before its first beat is
+                         taken, a read from the same or the other source waiting
+                         behind it, and port 1's DLL taking the AtomicOp poisoned
+                         and then stopping. The link drops 0 to 12 cycles after
+                         the poisoned end: one UR for the read, the replay done
+                         once after the port is back, from port 0 and from a
+                         peer. The test fails unless some round showed the whole
+                         window at the ports
+reset_rx_drain           a downstream link dropped 0 to 15 cycles after the last
+                         beat of a write from that port to port 0, with port 0's
+                         egress open and stalled: the write is forwarded every
+                         time, and the sweep fails unless some drop came before
+                         the write had left
+route_kinds              from every downstream port, I/O writes and reads to
+                         every peer and vendor messages routed by ID and by
+                         address to every other port, and messages routed by
+                         address from the root to every downstream port
+reset_up_down            the upstream link drops under traffic, then a
+                         configuration read in the first cycle it is back
+power_retry              ASPM with entry timers of 16 cycles and no hysteresis,
+                         60% of power requests refused, light random traffic,
+                         every port refused at least once
+order_ido                posted writes from one port held at each egress by the
+                         partner's credits, then a read and a completion with
+                         IDO from a second ID of that port and a completion
+                         with RO, which may pass them
+io_host                  I/O writes and reads from every endpoint to host I/O
+                         space above the switch's windows, and from the root to
+                         every endpoint, with partial byte enables: each read
+                         returns what was written
+cfg_below                every downstream bridge given 16 buses, then Type 1
+                         writes and reads to buses above its secondary bus,
+                         which leave that port unchanged and are answered UR by
+                         the endpoint
+acs_bridges              source validation at every downstream bridge: a read
+                         with a foreign requester bus gets CA, a write is
+                         dropped, the status, first error pointer and header
+                         log name the read
+credit_zero_data         at every port the partner keeps its credits, and 64-byte
+                         writes, I/O writes or 64-byte completions use its data
+                         credits up with headers left: one more TLP of the
+                         class waits until the credits return
+owed_sleep               port 0's partner frees the credits of the last TLP
+                         only once every link is in L1, and must wake port 0
+                         to send the update, which later writes need
+pme_mix                  PME_Turn_Off with port 1 down and the other ports in
+                         L1, and with port 2 awake beside them (its partner
+                         refuses every power request): one PME_TO_Ack
+bcast_poison             a broadcast with data from port 0 held before its last
+                         beat until every downstream egress has begun it, then
+                         ended with the RX error flag or two dwords short:
+                         every copy ends poisoned
+overflow_down            posted credits of each downstream port used up by
+                         writes held at a peer, then one more max-payload
+                         write: dropped, logged as Receiver Overflow at that
+                         bridge with ERR_FATAL, and no credit returned
+reset_drain_fail         an AtomicOp for port 1, held there by its partner's only
+                         NP credit, whose source holds back its last beat while
+                         port 1 resets and drains. It then ends with ``rx_err``
+                         or two dwords short and must get no completion, with
+                         the credits of its port back and each replay or
+                         corrected copy completed once. Port 0 as source with
+                         link down, port 2 with Secondary Bus Reset and link
+                         down, and one control round each that ends cleanly
+                         and gets one UR. At the end every port must reach L1,
+                         which it can only with an empty buffer
+reset_core_phase         ``rst_ni`` while a downstream port receives a
+                         max-payload write, while one transmits one to a slow
+                         DLL, with a root read held at a port whose DLL takes
+                         nothing, and with a PME_TO_Ack collection open. The
+                         reset falls on a rising edge so the coverage monitor
+                         sees the TLP it cuts
+reset_hot_phase          the same phases with upstream hot reset
+reset_up_phase           the upstream link going down when idle and in the same
+                         phases, then with port 0 in L1 (every port asleep), in
+                         L0s and with an L0s request its partner has not yet
+                         answered
+power_link_down          each downstream link going down in L0s, in L1, and with
+                         an L0s or an L1 request that its partner answers only
+                         after 200 cycles, then back with a write from the
+                         device in its first cycle and traffic both ways
+malformed                header checks from port 0 and port 1: payload above
+                         Max_Payload_Size, byte enables and I/O fields, message
+                         routing 110, lengths that disagree with the header; each
+                         is dropped and logged and traffic continues
+window_move              a downstream memory window moved while the root and the
+                         endpoints keep writing; a read of the old window gets
+                         UR, and the new window and the restored one forward
+d3hot                    a bridge in D3hot: memory requests through it both ways
+                         get UR, configuration and PM_PME pass, and traffic
+                         resumes in D0
+intx_pulse               an INTx assert and deassert pair sent behind writes the
+                         root holds back, so the upstream wire changes twice
+acs                      ACS source validation (completer abort for a foreign
+                         requester bus) and peer request and completion
+                         redirects to the root at one downstream bridge
+rx_err_tail              a one-beat write with the RX error flag right behind a
+                         max-payload write from port 0, so its verdict arrives
+                         while the long write is still passing cut-through
+review_read_stream       memory reads among max-payload write streams from port 0
+                         and from two downstream ports: no read passes an earlier
+                         write, at most three later TLPs of its source leave
+                         ahead of it, and each leaves while its stream still runs
+review_bad_header_err    malformed headers of writes, reads and messages from
+                         ports 0 and 1 ending with the RX error flag: nothing
+                         sent, logged or answered, credits back, and the replay
+                         handled once (a malformed replay logged once)
+review_reset_rx          a downstream link going down while its max-payload
+                         write is forwarded cut-through to port 0 or to a peer:
+                         the egress ends it poisoned within 64 cycles, or sends
+                         nothing of it, and other traffic drains
+review_np_blocked_peer   a read blocked by withheld NP credits at egresses 2, 0
+                         and 1 while another source's writes and completions pass
+                         it; the read then completes once with the data written
+                         ahead of it
+review_unstored_err      a TLP that is never stored (configuration request to the
+                         switch, malformed or UR write, local message) with the
+                         RX error flag 0 to 3 cycles behind a max-payload write:
+                         the write arrives intact and the replay is answered once
+=======================  ==========================================================
 
 Each reset test sends a request in the first cycle the port accepts after
 the reset.
