@@ -11,6 +11,7 @@ prove_unlink unbounded
 inv_fifo invariant
 inv_unlink invariant
 inv_hold invariant
+inv_aging
 
 [options]
 bounded: mode bmc
@@ -22,11 +23,15 @@ unbounded: timeout 1800
 invariant: mode bmc
 invariant: depth 6
 invariant: timeout 300
+inv_aging: mode bmc
+inv_aging: depth 7
+inv_aging: timeout 900
 
 [engines]
 bounded: abc bmc3
 unbounded: smtbmc boolector
 invariant: abc bmc3
+inv_aging: abc bmc3
 
 [script]
 fifo: read_slang -D SYNTHESIS -D FORMAL -D FV_FIFO tls_pkg.sv tls_order_ido.sv tls_order_list.sv tls_order_source.sv tls_order.sv tls_regfile_1r1w.sv tls_regfile_1r1w_asap7.sv tls_fv_order.sv --top tls_fv_order
@@ -41,6 +46,7 @@ prove_unlink: read_slang -D SYNTHESIS -D FORMAL -D FV_UNLINK -D FV_UNLINK_POP -D
 inv_fifo: read_slang -D SYNTHESIS -D FORMAL -D FV_FIFO -D FV_INVARIANTS tls_pkg.sv tls_order_ido.sv tls_order_list.sv tls_order_source.sv tls_order.sv tls_regfile_1r1w.sv tls_regfile_1r1w_asap7.sv tls_fv_order.sv --top tls_fv_order
 inv_unlink: read_slang -D SYNTHESIS -D FORMAL -D FV_UNLINK -D FV_UNLINK_POP -D FV_INVARIANTS tls_pkg.sv tls_order_ido.sv tls_order_list.sv tls_order_source.sv tls_order.sv tls_regfile_1r1w.sv tls_regfile_1r1w_asap7.sv tls_fv_order.sv --top tls_fv_order
 inv_hold: read_slang -D SYNTHESIS -D FORMAL -D FV_HOLD -D FV_INVARIANTS -D FV_STAMP_INVARIANTS tls_pkg.sv tls_order_ido.sv tls_order_list.sv tls_order_source.sv tls_order.sv tls_regfile_1r1w.sv tls_regfile_1r1w_asap7.sv tls_fv_order.sv --top tls_fv_order
+inv_aging: read_slang -D SYNTHESIS -D FORMAL -D FV_HOLD -D FV_INVARIANTS -D FV_STAMP_INVARIANTS tls_pkg.sv tls_order_ido.sv tls_order_list.sv tls_order_source.sv tls_order.sv tls_regfile_1r1w.sv tls_regfile_1r1w_asap7.sv tls_fv_order.sv --top tls_fv_order
 prep -top tls_fv_order
 stamps: chformal -assert2assume n:*i_*
 async2sync
