@@ -746,6 +746,7 @@ order-unlink      as above                                      abc bmc3    boun
 order-inv_fifo    as above, with the list invariants            abc bmc3    bounded, 6 steps
 order-inv_unlink  as above, with the list invariants            abc bmc3    bounded, 6 steps
 order-inv_hold    as above, with the list and stamp invariants  abc bmc3    bounded, 6 steps
+order-inv_aging   as order-inv_hold                             abc bmc3    bounded, 7 steps
 credit-rx         ``tls_credit_rx`` of a downstream port,       smtbmc      unbounded (k-induction)
                   credits of the default build                  bitwuzla
 credit-rxbound    as above                                      smtbmc      unbounded (k-induction)
@@ -788,7 +789,9 @@ invariants from reset in 6 steps, next to the properties of ``order-fifo``,
 ``order-unlink`` and ``order-hold``. ``inv_hold`` asserts the list and the
 stamp invariants alike, since a bounded run needs no assumption. They run
 in ``make formal`` and give the deliberate test bugs of the invariants a
-proof that fails within a minute.
+proof that fails within a minute. ``inv_aging`` asserts the same as
+``inv_hold`` in 7 steps, which one test bug of an aging bound needs
+(Deliberate test bugs).
 
 What the proofs show
 ~~~~~~~~~~~~~~~~~~~~
@@ -922,20 +925,9 @@ fb23 therefore runs the task ``unlink_pop``, which holds
 ``a_unlink_not_popped`` alone.
 
 fb60 to fb79 each change one line of the RTL so that an invariant of the
-unbounded tasks fails, and run the bounded task that asserts it. These
-invariants have no test bug of their own:
-
-* those that relate only harness registers to each other, which no change
-  of the RTL can break: ``i_relink_free``, ``i_started``, the ``i_track_``
-  and ``i_shadow_`` groups, ``i_open_link``, ``s_track_before`` and the
-  ``s_before_`` group;
-* ``s_aged_clear`` and ``s_aging_bound``, because an entry is aged only
-  after eight posted pops of its source, which 6 steps do not reach;
-* ``i_fetch_class``, ``s_ido_rank``, ``s_undo_target``, ``s_undo_rank``,
-  ``s_undo_row``, ``s_head_stamp``, ``s_second_stamp`` and
-  ``s_next_stamp``. The rows name ``i_second_info``, ``i_second_single``,
-  ``s_undo_sound`` and ``s_fence_cover`` among their assertions, but in our
-  runs another assertion of the same row failed first.
+unbounded tasks fails, and run the bounded task that asserts it. The
+second table below, fb100 to fb129, covers the invariants that these rows
+leave out.
 
 ====  ================  ==================================================  ==========================================
 Bug   Proof             Change                                              Fails on
@@ -1005,6 +997,95 @@ fb79  order-inv_hold    a link to an empty list ignores a posted pop in     ``s_
                         the same cycle
 ====  ================  ==================================================  ==========================================
 
+fb100 to fb111 change one line of the RTL as well. fb108 to fb111 give
+``i_second_info``, ``i_second_single``, ``s_undo_sound`` and
+``s_fence_cover`` a row in which they fail alone, because in our runs
+another assertion of fb63, fb64, fb75, fb77 and fb78 failed first. fb104
+also fails ``s_ido_table`` in the same step. While the last link of a
+source is a queued posted request, a table that is sound with its row on
+the ID of that request names it as ``s_undo_row`` requires, so a one-line
+change that breaks the row breaks ``s_ido_table`` as well.
+
+No change of the RTL can break the invariants that relate only harness
+registers to each other: ``i_relink_free``, ``i_started``, the ``i_track_``
+and ``i_shadow_`` groups, ``i_open_link``, ``s_track_before`` and the
+``s_before_`` group. fb112 to fb127 therefore change one line of the
+shadow, tracking or stimulus logic in the copy of the harness
+(``dv/formal/tls_fv_order.sv``). Nine of them fail their own invariant
+alone. The others also fail invariants or properties that read the same
+registers in the same step: fb114 fails both ``i_track_queued`` and
+``i_track_unlinked``, fb119, fb120 and fb122 also fail ``i_open_link``,
+fb119 also ``i_shadow_place`` and ``a_not_lost``, fb124 also
+``a_completion_free`` and ``a_progress``, fb125 to fb127 also
+``s_fence_cover``, fb126 also ``s_before_posted``, and fb127 also
+``s_fence`` and ``s_head_ready``.
+
+An entry ages only at an epoch, once its source has popped eight posted
+requests, and the first epoch falls in step 9 at the earliest, beyond both
+bounded depths. fb128 and fb129 age entries without an epoch instead.
+fb128 starts an epoch with each posted link and fails ``s_aged_clear`` in
+6 steps. ``s_aging_bound`` can fail only for an entry linked after four
+posted requests of its source, which takes five links and one more step,
+so fb129, which counts every entry as aging, runs ``inv_aging``. Both fail
+their invariant alone. No bounded task reaches a real epoch, so there the
+aging bounds are checked only by the unbounded tasks and the random run.
+With these rows every invariant of the ordering harness has a test bug
+that fails it.
+
+=====  ================  ==================================================  ==========================================
+Bug    Proof             Change                                              Fails on
+=====  ================  ==================================================  ==========================================
+fb100  order-inv_fifo    a pop class of the unused code raises the fetch     ``i_fetch_class``
+                         flag
+fb101  order-inv_hold    an IDO insert ranks its row one behind the newest   ``s_ido_rank``
+fb102  order-inv_hold    the undo record names only a row that held the ID   ``s_undo_target``
+fb103  order-inv_hold    the undo record keeps the rank one behind           ``s_undo_rank``
+fb104  order-inv_hold    an insert leaves the row's live bit as it was       ``s_undo_row``
+fb105  order-inv_hold    a link to an empty list stamps the head with the P  ``s_head_stamp``
+                         popped count
+fb106  order-inv_hold    a link behind a lone head loses its fence bit in    ``s_second_stamp``
+                         the successor register
+fb107  order-inv_hold    the next-pointer store loses the fence bit          ``s_next_stamp``
+fb108  order-inv_fifo    a link behind a lone head takes the information of  ``i_second_info``
+                         the head
+fb109  order-inv_fifo    a pop of two entries with a link in the same cycle  ``i_second_single``
+                         also reads the store
+fb110  order-inv_hold    the undo record keeps the new ID instead of the     ``s_undo_sound``
+                         one it overwrote
+fb111  order-inv_hold    an IDO lookup that matches a live row is never      ``s_fence_cover``
+                         fenced
+fb112  order-inv_fifo    a relink may name an entry that is still queued     ``i_relink_free``
+fb113  order-inv_fifo    reset leaves the last link of every source open     ``i_started``
+fb114  order-inv_unlink  an unlink of the tracked entry leaves it queued in  ``i_track_queued``, ``i_track_unlinked``
+                         the tracker
+fb115  order-inv_unlink  a relinked tracked entry takes the class of the     ``i_track_class``
+                         link input
+fb116  order-inv_unlink  the tracked link ignores a pop of its list in the   ``i_track_ahead``
+                         same cycle
+fb117  order-inv_unlink  a relinked tracked entry takes the information of   ``i_track_info``
+                         the link input
+fb118  order-inv_fifo    the tracker counts every queued entry of its        ``i_track_posted``
+                         source as posted
+fb119  order-inv_fifo    links with the unused class code are let through    ``i_shadow_class``
+fb120  order-inv_fifo    a link in the cycle of a pop of its list is placed  ``i_shadow_place``
+                         one too far back
+fb121  order-inv_fifo    a relink marks its entry with RO                    ``i_shadow_relinked``
+fb122  order-inv_fifo    a link to a list that is not empty shares the       ``i_shadow_distinct``
+                         place of the tail
+fb123  order-inv_fifo    the open link keeps its IDO bit as RO               ``i_open_link``
+fb124  order-inv_hold    the tracker drops one of the posted requests        ``s_track_before``
+                         linked before it
+fb125  order-inv_hold    an entry counts every queued entry of its source    ``s_before_posted``
+                         as posted before it
+fb126  order-inv_hold    an entry counts itself among the posted requests    ``s_before_open``
+                         before it
+fb127  order-inv_hold    with two or more posted requests queued, an entry   ``s_before_prefix``
+                         leaves the oldest out
+fb128  order-inv_hold    an epoch comes with each posted link instead of     ``s_aged_clear``
+                         every eighth posted pop
+fb129  order-inv_aging   every entry counts as aging                         ``s_aging_bound``
+=====  ================  ==================================================  ==========================================
+
 Run time
 ~~~~~~~~
 
@@ -1019,6 +1100,8 @@ invariant tasks, fb60 to fb79 and the Verilator run with the invariant
 twins were measured one at a time at a load average of 15 to 19. The whole
 target has not been timed again since they were added, and they add about
 2 minutes of solver time for the tasks and 7 minutes for the test bugs.
+``order-inv_aging`` and fb100 to fb129 were measured one at a time with
+``make`` at a load average of 11 to 16, and add about 2 and 12 minutes.
 
 ==============================  ==================================
 Step                            Time (s)
@@ -1030,6 +1113,7 @@ order-unlink                    9
 order-inv_fifo                  33
 order-inv_unlink                28
 order-inv_hold                  54
+order-inv_aging                 115
 credit-rx                       45, and 182 under a heavier load
 credit-rxbound                  33, and 134 under a heavier load
 credit-partner                  6
@@ -1040,6 +1124,8 @@ nine deliberate test bugs       4 to 10 each
 fb20 to fb23                    9 to 11 each
 13 credit test bugs             3 to 8 each, measured again
 fb60 to fb79                    14 to 32 each
+fb100 to fb128                  14 to 49 each
+fb129                           80, in ``order-inv_aging``
 whole ``make formal``           126, before the invariant tasks and
                                 fb60 to fb79
 ==============================  ==================================

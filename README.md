@@ -232,10 +232,11 @@ Outside continuous integration:
   6 steps, short of the 12 steps that fill every entry of both sources,
   unlink one and drain them (a seventh step of `order-hold` took 212 s).
   `credit-partner` is bounded at 6 steps after two attempts at k-induction
-  and one with abc pdr. Of the invariants of the unbounded tasks, those
-  that tie harness registers only, the two aging bounds (which need more
-  than 6 steps) and eight more have no deliberate test bug of their own
-  (Verification, Deliberate test bugs). `make formal-long` has not been
+  and one with abc pdr. Every invariant of the unbounded tasks has a
+  deliberate test bug, but no bounded task reaches an epoch of the posted
+  stamps (step 9 at the earliest), so the test bugs of the two aging bounds
+  age entries without one (Verification, Deliberate test bugs).
+  `make formal-long` has not been
   run end to end (its tasks were run one at a time). The proofs leave out
   more than two sources, an IDO table of more than one row,
   `tls_credit_track`, the PME_TO_Ack collection and the routing time before
