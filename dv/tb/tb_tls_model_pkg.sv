@@ -109,6 +109,11 @@ package tb_tls_model_pkg;
     int unsigned pm_req;
     longint unsigned rest_cycle;  // last cycle the link was in L1 or down
     longint unsigned low_since;  // cycle the link last entered L0s or L1
+    longint unsigned reset_rise;  // last cycle the port began to show a reset
+    bit rx_first_wait;  // a first beat was offered and not taken in the last cycle
+    longint unsigned rx_sample;  // cycle of that sample
+    longint unsigned tx_offer_cycle;  // cycle the last TLP's first beat was first offered
+    bit [31:0] tx_offer_head[3];  // its first three dwords
 
     // credits of the switch at this port
     int unsigned sw_values_seen;
@@ -174,6 +179,11 @@ package tb_tls_model_pkg;
       pm_req = 0;
       rest_cycle = 0;
       low_since = 0;
+      reset_rise = 0;
+      rx_first_wait = 0;
+      rx_sample = 0;
+      tx_offer_cycle = 0;
+      foreach (tx_offer_head[i]) tx_offer_head[i] = 0;
       clear_switch_credits();
       rx_offered = 0;
       rx_taken = 0;
@@ -490,6 +500,13 @@ package tb_tls_model_pkg;
     bit [31:0] regs[MAX_PORTS][int];
   endclass
 
+  // TLP decoded after a wait for buffer room, whose outcome depends on the register state it met
+  class tb_late;
+    tb_tlp tlp;
+    int alt_group;  // its forward alternatives
+    tb_reg_state regs;  // state that gives the other outcome
+  endclass
+
   // REFERENCE MODEL AND SCOREBOARD
   class tb_model;
     tb_bridge bridge[MAX_PORTS];
@@ -554,6 +571,12 @@ package tb_tls_model_pkg;
     longint unsigned failed_cycle[$];  // cycle its failing last beat was taken
     bit [MAX_PORTS-1:0] failed_out[$];
     tb_tlp overflowed[$];  // TLPs sent beyond the switch's credits, not yet predicted
+    // Secondary Bus Reset of a downstream bridge written from port 0
+    longint unsigned sbr_write[MAX_PORTS];  // last beat of the write that set it, 0 while clear
+    // TLPs waiting ahead of routing for buffer room
+    bit room_wait[MAX_PORTS];  // set by a test while the port's buffer is full
+    tb_tlp room_q[$];
+    tb_late late_q[$];
 
     function new();
       for (int p = 0; p < MAX_PORTS; p++) begin
@@ -574,6 +597,8 @@ package tb_tls_model_pkg;
         reset_start[p] = 0;
         reset_open[p] = 0;
         not_ready[p] = 0;
+        sbr_write[p] = 0;
+        room_wait[p] = 0;
         for (int x = 0; x < 4; x++) intx_port[p][x] = 0;
       end
       for (int x = 0; x < 4; x++) intx_up[x] = 0;
@@ -636,6 +661,7 @@ package tb_tls_model_pkg;
         link_prev[p] = 0;
         msi_cond[p] = 0;
         locked[p] = 0;
+        sbr_write[p] = 0;
         for (int x = 0; x < 4; x++) intx_port[p][x] = 0;
         foreach (pend[p][i]) begin
           pend[p][i].optional = 1;
@@ -681,6 +707,8 @@ package tb_tls_model_pkg;
       history.push_back(prior);
       if (history.size() > 64) void'(history.pop_front());
       bridge[p].write(r, be, data);
+      if (p != 0 && !bridge[p].sbr()) sbr_write[p] = 0;
+      else if (p != 0 && sbr_write[p] == 0) sbr_write[p] = write_cycle;
       if (p != 0 && r inside {34, 35, 36}) restage_msi(p);
       if (p == 0 && bridge[0].sbr())
         for (int q = 1; q < NUM_PORTS; q++) bridge[q].reset_non_sticky();
@@ -890,6 +918,7 @@ package tb_tls_model_pkg;
         held_past_reset(t, egress);
         return;
       end
+      if (sbr_take(t, egress, copy)) return;
       if (unsure && t.cls() == TB_NP && !dry) begin
         tb_expect u = expect_tlp(switch_cpl(t, t.src, STATUS_UR, 0, 0), t.src, GEN_SRC, t, 0);
         u.optional = 1;
@@ -909,6 +938,32 @@ package tb_tls_model_pkg;
     // the TLP arrived after it. Such a TLP may never be sent on the new link.
     function bit routed_before_reset(tb_tlp t, int unsigned egress);
       return egress != 0 && reset_start[egress] != 0 && t.head_cycle + 8 < reset_start[egress];
+    endfunction
+
+    // Port 0 wrote Secondary Bus Reset of the egress's bridge. A TLP whose first 256 bits port 0
+    // took before the reset showed at the port (hot_reset_out) sees the port live and is dropped
+    // with its queue, one taken 8 or more cycles after is ended at ingress, and one in between
+    // may be either, so its logging is left open. A non-posted request gets one UR either way.
+    function bit sbr_take(tb_tlp t, int unsigned egress, tb_tlp copy);
+      longint unsigned shown;
+      if (t.src != 0 || egress == 0 || sbr_write[egress] == 0) return 0;
+      if (!port[egress].link_up || effects_due[egress] || bridge[0].sbr()) return 0;
+      shown = (port[egress].in_reset && port[egress].reset_rise >= sbr_write[egress]) ?
+          port[egress].reset_rise : 0;
+      if (shown == 0 || t.head_cycle < shown) begin
+        if (reset_open[egress] && reset_start[egress] >= sbr_write[egress])
+          held_past_reset(t, egress);
+        else void'(expect_tlp(copy, egress, t.src, t, 0));
+      end else if (t.head_cycle < shown + 8) begin
+        held_past_reset(t, egress);
+      end else if (t.cls() == TB_NP) begin
+        answer(t, t.src, E_UR);
+      end else if (t.cls() == TB_P) begin
+        log_error(t.src, E_UR, t);
+      end else begin
+        drops[E_NONE]++;
+      end
+      return 1;
     endfunction
 
     // A request among them is answered as if it had been queued, unless the port had started it
@@ -1498,14 +1553,19 @@ package tb_tls_model_pkg;
 
     // Routing fields as they were before history entry k, or as they are for k past the end
     function void use_state(int k);
+      use_regs((k < history.size()) ? history[k] : null);
+    endfunction
+
+    // Routing fields of a saved state, or the current ones for null
+    function void use_regs(tb_reg_state state);
       int fields[$] = '{1, 6, 7, 8, 9, 10, 11, 12, 15, 17, 20, 85};
       for (int q = 0; q < NUM_PORTS; q++)
       foreach (fields[i]) begin
         int r = fields[i];
         bit [31:0] m = routing_mask(r);
         kept_fields[q][r] = bridge[q].regs[r];
-        if (k < history.size())
-          bridge[q].regs[r] = (bridge[q].regs[r] & ~m) | (history[k].regs[q][r] & m);
+        if (state != null)
+          bridge[q].regs[r] = (bridge[q].regs[r] & ~m) | (state.regs[q][r] & m);
       end
     endfunction
 
@@ -1531,6 +1591,10 @@ package tb_tls_model_pkg;
       bit same = 1;
       if (t.src == 0) begin
         predict(t);
+        return;
+      end
+      if (!dry && room_wait[t.src]) begin
+        room_q.push_back(t);
         return;
       end
       seen_min = history.size();
@@ -1590,6 +1654,110 @@ package tb_tls_model_pkg;
           $display("[%0d] model: %s may take %0d egresses", cycle, t.describe(), taken.size());
         alt_next++;
       end
+    endfunction
+
+    // WAIT FOR BUFFER ROOM
+    // A TLP that waits ahead of routing for buffer room is decoded when the wait ends, so it
+    // may see any register state from the one its take could see to the one at the end of the
+    // wait. A test sets room_wait while the port's buffer is full and calls end_room_wait just
+    // before it frees the buffer. Outcomes that differ in the egress become alternatives. One
+    // outcome that forwards nothing and only logs (a posted request) is taken by settle_late
+    // if no alternative has left by then.
+    function void end_room_wait(int unsigned s);
+      tb_tlp keep[$];
+      room_wait[s] = 0;
+      foreach (room_q[i]) begin
+        if (room_q[i].src == s) predict_late(room_q[i]);
+        else keep.push_back(room_q[i]);
+      end
+      room_q = keep;
+    endfunction
+
+    function void predict_late(tb_tlp t);
+      int first = history.size();
+      int other = -1;
+      bit same = 1;
+      string outcome[$];
+      int egress[$];
+      bit taken[int];
+      tb_late late;
+      for (int i = history.size() - 1; i >= 0; i--)
+      if (history[i].write_cycle + 16 > t.head_cycle) first = i;
+      dry = 1;
+      for (int k = first; k <= history.size(); k++) begin
+        dry_outcome = "";
+        dry_other = 0;
+        dry_egress.delete();
+        use_state(k);
+        predict(t);
+        restore_state();
+        outcome.push_back(dry_outcome);
+        if (dry_outcome != outcome[0]) same = 0;
+        if (!dry_other && dry_egress.size() == 1) egress.push_back(dry_egress[0]);
+        else if (dry_other && dry_egress.size() == 0 &&
+                 (other < 0 || dry_outcome == outcome[other - first]))
+          other = k;
+        else begin
+          dry = 0;
+          foreach (outcome[i]) $display("  outcome %0d:%s", i, outcome[i]);
+          $fatal(1, "[%0d] testbench: outcomes of %s after a wait for buffer room not supported",
+                 cycle, t.describe());
+        end
+      end
+      dry = 0;
+      if (same) begin
+        predict(t);
+        return;
+      end
+      foreach (egress[i]) begin
+        tb_expect e;
+        if (taken.exists(egress[i])) continue;
+        taken[egress[i]] = 1;
+        e = expect_tlp(t.copy(), egress[i], t.src, t, 0);
+        e.optional = 1;
+        e.alt_group = alt_next;
+      end
+      if (other >= 0) begin
+        late = new();
+        late.tlp = t;
+        late.alt_group = alt_next;
+        late.regs = (other < history.size()) ? history[other] : current_regs();
+        late_q.push_back(late);
+      end
+      if (verbose)
+        $display("[%0d] model: %s may take %0d egresses%s", cycle, t.describe(), taken.size(),
+                 (other >= 0) ? " or be ended at ingress" : "");
+      alt_next++;
+    endfunction
+
+    function tb_reg_state current_regs();
+      tb_reg_state state = new();
+      state.write_cycle = cycle;
+      for (int q = 0; q < NUM_PORTS; q++) state.regs[q] = bridge[q].regs;
+      return state;
+    endfunction
+
+    // Late TLPs none of whose alternatives has left take their other outcome now. Returns how
+    // many did.
+    function int unsigned settle_late();
+      int unsigned ended = 0;
+      foreach (late_q[i]) begin
+        tb_late late = late_q[i];
+        if (alt_done.exists(late.alt_group)) continue;
+        alt_done[late.alt_group] = 1;
+        for (int q = 0; q < NUM_PORTS; q++) begin
+          tb_expect keep[$];
+          foreach (pend[q][k])
+          if (pend[q][k].alt_group != late.alt_group) keep.push_back(pend[q][k]);
+          pend[q] = keep;
+        end
+        use_regs(late.regs);
+        predict(late.tlp);
+        restore_state();
+        ended++;
+      end
+      late_q.delete();
+      return ended;
     endfunction
 
     // POISONED ENDS

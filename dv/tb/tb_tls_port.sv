@@ -182,6 +182,8 @@ module tb_tls_port
     end else if (ctl != null) begin
       if (rx_valid) ctl.rx_offered++;
       ctl.rx_open = rx_ready;
+      ctl.rx_first_wait = rx_valid && rx_sop && !rx_ready;
+      ctl.rx_sample = cycle;
 
       // link rate pacing
       rx_slot = 1;
@@ -343,6 +345,8 @@ module tb_tls_port
         tx_first = cycle;
         tx_unc = tx_ready;
         tx_offered = 1;
+        ctl.tx_offer_cycle = cycle;
+        for (int i = 0; i < 3; i++) ctl.tx_offer_head[i] = tx_data[32*i+:32];
       end
 
       // a TLP in flight is abandoned by a reset of the port
@@ -688,6 +692,7 @@ module tb_tls_port
       ctl.link_up = link_up;
       ctl.link_state = link_state;
       if (!link_up || link_state == 3'(LINK_L1)) ctl.rest_cycle = cycle;
+      if (port_in_reset() && !ctl.in_reset) ctl.reset_rise = cycle;
       ctl.in_reset = port_in_reset();
       ctl.pm_exit  = pm_exit;
       ctl.pm_req   = pm_req;
