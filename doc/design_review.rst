@@ -366,10 +366,10 @@ ingress, which they now do.
     the new device                                                        drain lasts until B is linked and dropped             record
 2   Port 0 holds B for port 3 ahead of routing while links      minor     specification: the exit bound counts from routing     none yet
     stall, so port 3 stays in L1 past the exit bound                      for a TLP that waits ahead of it
-3   A write for port 2 waits in stage 1 of port 1 for buffer    minor     specification: a TLP that waits ahead of routing for  none yet
-    room while port 0 empties bridge 2's window, and the                  buffer room can see either value of a configuration
+3   A write for port 2 waits in stage 1 of port 1 for buffer    minor     specification: a TLP that waits ahead of routing for  review_window_wait (eight
+    room while port 0 empties bridge 2's window, and the                  buffer room can see either value of a configuration   downstream ports)
     write is decoded with the new window                                  write
-4   Port 0 sets Secondary Bus Reset of bridge 2 and sends M     minor     specification: a TLP port 0 took before the reset     none yet
+4   Port 0 sets Secondary Bus Reset of bridge 2 and sends M     minor     specification: a TLP port 0 took before the reset     review_sbr_take
     for port 2 a cycle later. M is taken while port 2 is                  condition appeared sees the port live and is dropped
     open and is dropped by the drain unlogged, where the rule             with the queue, unlogged, with a UR completion for a
     for later TLPs from port 0 said ended at ingress                      non-posted request
@@ -380,7 +380,7 @@ ingress, which they now do.
     count a TLP taken while the drain still runs after the                and ``eg_closed_o`` is low, and the ingress and
     port comes back, and steady traffic would keep the drain              upsizers read only ``port_open``, as the RTL did
     on
-7   Back-to-back configuration reads of the switch at port 0    minor     specification: the Flow control rules name the wait  none yet
+7   Back-to-back configuration reads of the switch at port 0    minor     specification: the Flow control rules name the wait  review_cfg_fence
     fill the skid behind the fence, so ``rx_ready`` is low at             behind a configuration request at port 0
     a first beat while the buffer has room
 ==  ==========================================================  ========  ====================================================  ==========================

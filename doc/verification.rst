@@ -43,6 +43,14 @@ either egress is accepted and exactly one must be taken. Where they differ
 in anything else (a log, a completion or a drop), the test is ambiguous and
 stops, so tests keep such TLPs out of the window.
 
+A TLP that waits ahead of routing for buffer room is decoded when the wait
+ends, so it may see every register state from its take to that end. A test
+that fills a port's buffer has the model hold back the TLPs the port takes
+meanwhile and tries each of those states when the test ends the wait.
+Different egresses are accepted as above. One other outcome that only logs
+(a posted request ended at ingress) is also accepted, and the model takes it
+when the test settles the TLP and none of its egresses has seen it.
+
 A downstream port is live in the model while its link is up, it is not in
 reset and its last reset's effects are queued. A port has one buffer entry
 for its reset effects, so a reset whose predecessor's effects still wait
@@ -435,6 +443,33 @@ power_link_down       each downstream link going down in L0s, in L1, and with
                       an L0s or an L1 request that its partner answers only
                       after 200 cycles, then back with a write from the
                       device in its first cycle and traffic both ways
+review_window_wait    port 2 gives one credit of each type and returns none,
+                      six failed requests from port 1 wait at the other
+                      stalled links (eight-port build), and all but one
+                      posted credit of port 1 go to TLPs for port 2, so the
+                      last of those has no entry. W, a write for port 2,
+                      takes the last credit, right behind it and then behind
+                      four words of TLPs that end with ``rx_err``, after
+                      which ``rx_ready`` must stay low. Port 0 empties
+                      bridge 2's memory window at least 16 cycles after W
+                      was taken, then the links are released. W is either
+                      sent on port 2 or logged as UR at bridge 1, never both
+review_sbr_take       port 0 sets Secondary Bus Reset of bridge 2 and sends M,
+                      a write or a read for port 2, from the next cycle on
+                      with one cycle more each round, while port 2's DLL
+                      takes nothing. M taken before port 2 shows
+                      ``hot_reset_out`` is dropped unlogged, M taken 8 or
+                      more cycles after it is logged as UR at bridge 0, a
+                      read gets exactly one UR, and port 2 sends nothing.
+                      The sweep fails unless both sides were reached
+review_cfg_fence      24 configuration reads of the bridges back to back at
+                      port 0, with memory writes to the downstream ports
+                      between some of them. ``rx_ready`` of port 0 may be low
+                      at a first beat only while a configuration request
+                      taken there has had no completion offered, and the
+                      test fails unless that wait occurred. Each read
+                      completes once with the model's register value, and
+                      the writes arrive in order
 ====================  ==========================================================
 
 Each reset test sends a request in the first cycle the port accepts after
@@ -454,6 +489,14 @@ more than 8 cycles before the model saw that port's reset begin is never
 accepted there after the reset, even where it was predicted after the reset
 or was optional, and a request among them owes its UR as if it had been
 queued.
+
+After port 0 sets Secondary Bus Reset of a downstream bridge, the model
+places each TLP from port 0 for that port by the take of its first 256 bits
+against the first cycle the port shows ``hot_reset_out``. Taken before it,
+the TLP sees the port live and is dropped with the queue, not logged. Taken 8
+or more cycles after it, the TLP is ended at ingress. In between it may be
+either, so the model logs nothing, a request owes exactly one UR, and a test
+does not read the error status of port 0's bridge until it has cleared it.
 
 The sweeps of ``l1_race``, ``pm_link_up`` and ``pme_sleep`` count
 how often they met their corner, and each fails if it never did. The

@@ -203,10 +203,10 @@ Outside continuous integration:
   `fc_init_ready` (interface specification, Resets).
 * Take-time routing review (design review): `reset_held_upsize` passes
   with and without the width converter's record of the open ports, so no
-  test fails without that record (row 1). Rows 2 to 7 were settled in the
-  specification or the notes, and no test checks them. The outcome of row
-  4 (a TLP port 0 took before a Secondary Bus Reset condition appeared) was
-  read from the RTL and not seen in a run.
+  test fails without that record (row 1). Rows 2, 5 and 6 were settled in
+  the specification or the notes, and no test checks them. Rows 3, 4 and 7
+  are checked by `review_window_wait` (eight downstream ports only),
+  `review_sbr_take` and `review_cfg_fence`.
 * An INTx change reaches the message unit two cycles after egress 0 has
   consumed the downstream message, so a change consumed in the two cycles
   before a grant counts as coming after it.
