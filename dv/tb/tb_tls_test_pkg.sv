@@ -1316,6 +1316,7 @@ package tb_tls_test_pkg;
     `include "tb_tls_tests_extra.svh"
     `include "tb_tls_tests_holes.svh"
     `include "tb_tls_tests_review_c.svh"
+    `include "tb_tls_tests_review_b.svh"
 
     task run();
       wait_cycles(3);
@@ -1345,6 +1346,7 @@ package tb_tls_test_pkg;
         for (int p = 0; p < NUM_PORTS; p++) model.port[p].set_partner_credits(8, 64, 2, 2, 8, 64);
         "credit_zero_data", "owed_sleep", "overflow_down": holes_pre_reset();
         "review_reset_rx", "review_np_blocked_peer": review_c_pre_reset();
+        "review_window_wait": review_b_pre_reset();
         default: ;
       endcase
       reset_dut();
@@ -1462,6 +1464,9 @@ package tb_tls_test_pkg;
         "review_reset_rx": test_review_reset_rx();
         "review_np_blocked_peer": test_review_np_blocked_peer();
         "review_unstored_err": test_review_unstored_err();
+        "review_window_wait": test_review_window_wait();
+        "review_sbr_take": test_review_sbr_take();
+        "review_cfg_fence": test_review_cfg_fence();
         default: $fatal(1, "no test named %s", test_name);
       endcase
       finish_test();
