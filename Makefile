@@ -89,6 +89,8 @@ mutants:
 # deliberate test bug of dv/formal/test_bugs.tsv, applied to a copy, must make its proof fail.
 FORMAL_DIR     = $(abspath $(BUILD))/formal
 FORMAL_PROOFS := order-fifo order-hold order-pass order-unlink credit-rx credit-rxbound credit-partner pm
+# Cover of one full partner credit cycle, at 8 steps
+FORMAL_PROOFS += credit-partner_cycle
 # Unbounded proofs by k-induction, too slow for CI
 FORMAL_LONG_PROOFS := order-prove_fifo order-prove_unlink order-prove_hold order-prove_pass
 FORMAL_BUGS   := $(shell cut -f1 dv/formal/test_bugs.tsv | tail -n +2)

@@ -675,7 +675,7 @@ the three harnesses in Verilator with random inputs and assertions on for
 condition never comes up: the tracked entry popped, waiting at its head
 behind a posted request and unlinked, an unlink that leaves entries in its
 list, one that finds its entry gone, one in the cycle of a pop of its list,
-both credit sides idle, the ten credit cases listed under the credit
+both credit sides idle, the twenty credit cases listed under the credit
 counters below, an upstream L1 request and a sleeping port that holds work.
 The RTL is read with ``read_slang``
 and ``-D SYNTHESIS -D FORMAL``, so its own concurrent assertions take part in
@@ -697,7 +697,9 @@ credit-rx       ``tls_credit_rx`` of a downstream port,       smtbmc      unboun
                 credits of the default build                  bitwuzla
 credit-rxbound  as above                                      smtbmc      unbounded (k-induction)
                                                               bitwuzla
-credit-partner  ``tls_credit_partner``                        abc bmc3    bounded, 6 steps
+credit-partner  ``tls_credit_partner``                        abc bmc3    bounded, 7 steps
+partner_cycle   as above, one full credit cycle               smtbmc      cover, 8 steps
+                                                              yices
 pm              ``tls_pm`` with two downstream ports          abc pdr     unbounded
 ==============  ============================================  ==========  ==========================
 
@@ -772,7 +774,11 @@ What the proofs show
   moves a counter in shadow counters of the field width: at the receiver the
   credits consumed (counted less taken back) and returned (returns and drops,
   in the cycle the counters see them), and at the partner side the credits
-  consumed and refunded by the egress since the InitFC.
+  freed by the partner since the InitFC. The credits outstanding at the
+  partner side are kept as three counts, each moved by its own events:
+  consumed and neither sent nor refunded, sent and not yet freed, and freed
+  but not yet carried by an UpdateFC. With finite credits none of them can
+  wrap.
 * ``credit-rx`` and ``credit-rxbound``. For each class, the header and data
   room equal their conservation sum, the advertised value less the credits
   consumed plus those returned (``a_rx_hdr_sum``, ``a_rx_data_sum``), and
@@ -783,23 +789,63 @@ What the proofs show
   owed the last value of each class that the partner took, less the credits
   consumed, equals it too (``a_rx_idle``).
 * ``credit-partner``. For each class, the header and data credits shown to
-  the egress equal their conservation sum, the partner's last value (its
-  InitFC value plus the freed credits it carried) less the credits consumed
-  plus those refunded, and a class with no InitFC shows nothing
-  (``a_partner_hdr_sum``, ``a_partner_data_sum``). With finite credits they
+  the egress equal their conservation sum, the InitFC value less the three
+  counts outstanding, and a class with no InitFC shows nothing
+  (``a_partner_hdr_sum``, ``a_partner_data_sum``). With infinite credits the
+  field shows the credits consumed and not refunded, negated. With finite credits they
   never exceed the InitFC value (``a_partner_hdr_field``,
   ``a_partner_data_field``), and with nothing consumed in flight, everything
   freed by the partner and its last UpdateFC delivered, they equal it
   (``a_partner_idle``). A zero InitFC value shows as infinite.
 * Both credit proofs also assert invariants that tie the counters to the
-  shadow counts and bound the credits outstanding (``a_rx_invariant``,
-  ``a_rx_data_bound``, ``a_partner_invariant``).
+  shadow counts and bound the credits outstanding. ``a_rx_invariant`` and
+  ``a_partner_invariant`` hold all of them, and each is also asserted by
+  name:
+
+  - ``a_rx_count``: the received and allocated counters equal the shadow's
+    consumed count and the advertised value plus the returned count;
+  - ``a_rx_rest``: the shadow counts of the two inactive classes stay at
+    zero;
+  - ``a_rx_out_hdr``: the header credits outstanding never exceed the
+    advertised value and cover the TLP being received and a drop on its
+    way;
+  - ``a_rx_fc_link``: an InitFC not yet sent leaves its class owed, and a
+    class not owed has its allocated counter in the update register while
+    an update of that class waits there, and otherwise in the last value
+    the partner took;
+  - ``a_rx_drop``: the unit's registered drop equals the harness's drop on
+    its way, class and data;
+  - ``a_rx_closed``: while the port is closed nothing is owed, no update or
+    InitFC is pending, no TLP is in flight and every shadow count is zero;
+  - ``a_rx_codes``: the update register and the rotation start never hold
+    the unused class code;
+  - ``a_rx_data_bound``: the data credits outstanding never exceed the
+    advertised value and cover the TLP being received and a drop on its
+    way, and no data is stored without a TLP;
+  - ``a_partner_link``: the unit's InitFC flags, infinite flags, used and
+    limit counters of the active class equal the freed, pending and held
+    counts and the partner's last value, and no other class has had an
+    InitFC;
+  - ``a_partner_rest``: before the InitFC every count is zero, nothing freed
+    is left uncarried once an UpdateFC went out, and the InitFC values are
+    below half of each field;
+  - ``a_partner_hdr_out`` and ``a_partner_data_out``: the credits in flight
+    stay below half of the field, with finite credits the three counts
+    together never exceed the InitFC value, and no data is pending or held
+    without a header.
+
   The random run must reach, in the active class, a count and a return in
   one cycle, a takeback with data, the header room used up, a TLP refused
   for data credits, a count while a drop and stored data are outstanding, a
   consume and a refund in one cycle, an UpdateFC in the cycle of a consume,
   the partner's header credits used up, its data credits short of a TLP,
-  and an owed update while TLPs are both pending and held.
+  and an owed update while TLPs are both pending and held. For the
+  invariants it must reach the receive counts and returns both moved, class
+  P at rest while another class moves, an update in flight that is no longer
+  owed, a drop on its way, the port closed after a reset, a completion update
+  in flight, the partner's limit moved by an UpdateFC, an owed update with
+  freed data, and every header and every data credit of the partner
+  outstanding.
 * L1 coordination. Port 0 raises its L1 request only in the cycle after one
   in which both downstream links showed L1 or were down, no port had work or
   traffic at any of the unit's busy inputs, and no downstream port was
@@ -819,10 +865,9 @@ the cycle before, and ``credit-rx`` asserts the others and assumes that the
 bound held in the cycle before. The first cycle in which any of them fails
 would be a counterexample to one of the two tasks with all its assumptions
 met, so together they prove every receive assertion at every depth. The
-stored TLPs at the receiver, and the TLPs in flight and held at the partner,
-are derived from the shadow counters instead of being counted a second time,
-because the induction step did not return while it had to show that two
-separately kept sums of the same credits stay equal.
+stored TLPs at the receiver are derived from the shadow counters instead of
+being counted a second time, because the induction step did not return while
+it had to show that two separately kept sums of the same credits stay equal.
 
 The stimulus rules of the harnesses are:
 
@@ -858,8 +903,23 @@ proof and requires it to end with a counterexample to one of the row's
 assertions. They are never part of the design. A pop takes only a head, so
 an unlinked entry that is popped has always shown at a head first. fb23
 therefore runs the task ``unlink_pop``, which holds ``a_unlink_not_popped``
-alone. The invariants of the unbounded tasks have no test bugs of their
-own.
+alone.
+
+fb80 to fb91 give each credit invariant a test bug of its own, and each row
+names only that invariant, so its proof must fail on it at the first failing
+step. Most of these changes also break a sum or a field in the same step. Two
+cases need more than a change to the RTL:
+
+* ``a_rx_rest`` and ``a_partner_rest`` read the shadow counts alone.
+  ``a_rx_out_hdr`` does too, apart from the overflow check, which would have
+  to admit nine NP TLPs (one past the eight advertised), more than the base
+  case of the receive proof reaches. A changed header check fails only the
+  induction step. So fb81, fb87 and fb89 change the harness instead, to show
+  that each assertion can fail.
+* A change that lets the egress consume past the InitFC value breaks a sum
+  one cycle before the credits outstanding pass it. fb90 and fb91 therefore
+  run the task ``partner_out``, which holds ``a_partner_hdr_out`` and
+  ``a_partner_data_out`` alone, at 6 steps.
 
 ====  ==============  ==================================================  ==========================================
 Bug   Proof           Change                                              Fails on
@@ -896,6 +956,22 @@ fb46  credit-partner  a refund returns the data of the consume port       ``a_pa
 fb47  credit-partner  the header credits shown are less the data          ``a_partner_hdr_field``
                       consumed
 fb48  credit-partner  the data credits shown add the data consumed        ``a_partner_data_field``
+fb80  credit-rx       a count adds two header credits                     ``a_rx_count``
+fb81  credit-rx       the harness keeps a one-word TLP as being           ``a_rx_out_hdr``
+                      received
+fb82  credit-rx       a return no longer leaves its class owed            ``a_rx_fc_link``
+fb83  credit-rx       an InitFC sent leaves its class waiting for it      ``a_rx_fc_link``
+fb84  credit-rx       a drop returns the data of the count port           ``a_rx_drop``
+fb85  credit-rx       a closed port owes every InitFC                     ``a_rx_closed``
+fb86  credit-rx       the rotation moves to the inverted class code       ``a_rx_codes``
+fb87  credit-rx       the harness returns header credits to every class   ``a_rx_rest``
+fb88  credit-partner  the data infinite flag follows the header value     ``a_partner_link``
+fb89  credit-partner  the harness accepts an InitFC header value of half  ``a_partner_rest``
+                      the field
+fb90  credit-partner  a consume takes no header credit                    ``a_partner_hdr_out``
+      (partner_out)
+fb91  credit-partner  a consume takes no data credits                     ``a_partner_data_out``
+      (partner_out)
 ====  ==============  ==================================================  ==========================================
 
 Run time
@@ -904,10 +980,13 @@ Run time
 ``make formal JOBS=2``, pinned to two cores with ``taskset`` on the shared
 8-core machine while other work kept its load average near 20, took 126 s
 from a clean build folder. A run with two jobs and no pinning took 127 s.
-The credit rows were measured again after the credit harness changed, each
-task alone with ``make formal-prove-credit-rx`` and the like at a load
-average near 20. The ordering rows and fb20 to fb23 were measured again once
-the harness drove the unlink, one at a time at a load average near 17.
+The credit rows were measured again after the credit invariants were named
+one by one and the partner bound went to 7 steps, each task alone with
+``make formal-prove-credit-rx`` and the like at a load average near 18. The
+whole target has not been run since, and its credit tasks now take about two
+minutes more than the total below. The ordering rows and fb20 to fb23 were
+measured again once the harness drove the unlink, one at a time at a load
+average near 17.
 
 ==============================  ==================================
 Step                            Time (s)
@@ -916,14 +995,15 @@ order-fifo                      14, with the unlink in
 order-hold                      7, with the unlink in
 order-pass                      6, with the unlink in
 order-unlink                    9
-credit-rx                       45, and 182 under a heavier load
-credit-rxbound                  33, and 134 under a heavier load
-credit-partner                  6
+credit-rx                       59
+credit-rxbound                  56
+credit-partner                  54, at 7 steps
+partner_cycle                   1
 pm                              8
 Verilator build and run         35, measured alone without pinning
 nine deliberate test bugs       4 to 10 each
 fb20 to fb23                    9 to 11 each
-13 credit test bugs             3 to 8 each, measured again
+25 credit test bugs             3 to 7 each, measured again
 whole ``make formal``           126
 ==============================  ==================================
 
@@ -960,7 +1040,20 @@ testbench of the ordering queues and the top-level regression cover the
 deeper cases in simulation.
 
 ``credit-partner`` also misses the depth of 12 steps required of a proof
-left bounded. Two further attempts did not decide it. K-induction with
+left bounded. The credit stimulus starts one cycle after the reset, and one
+full credit cycle of a class takes 8 steps: the InitFC, a consume of every
+header credit, the send, the free, the UpdateFC that carries it, and the
+credits shown at the InitFC value again with the limit moved.
+``partner_cycle`` covers that trace, which it reaches at step 7, so the
+cycle is known to lie within 8 steps. ``make formal`` holds 7 steps of
+``credit-partner`` (54 s), which take the counters up to the free but not to
+the UpdateFC. The eighth step did not return within 12 minutes with
+``abc bmc3``, nor within 20 minutes with ``smtbmc`` and yices, whose seventh
+step took 46 s. So the full cycle is reached by the cover alone and no
+bounded proof holds it, which is a miss. No bounded run comes near the wrap
+of a field, which takes 256 header or 4,096 data credits.
+
+Two earlier attempts did not decide the unbounded proof. K-induction with
 ``smtbmc`` (yices, bitwuzla and boolector) on the conservation sums and the
 invariants together had not returned after 5 minutes, and neither had it
 after the held TLPs were derived from the shadow counters and the data bound
@@ -971,9 +1064,25 @@ the groups of the link to the RTL, the shadow state and the header bound
 proved within 10 s each, and three of the five data terms within 6
 minutes. The bounds on the pending and outstanding data had not returned
 after 5 minutes, nor had the sums, fields and idle property together in two
-runs of 2 minutes, so we left the partner proof bounded rather than add nine
-tasks of unknown run time. A seventh BMC step of the partner task takes about 2 minutes with
-``abc bmc3`` and with bitwuzla.
+runs of 2 minutes.
+
+For the third attempt the partner shadow was rebuilt as it stands now. The
+credits outstanding are three counts that cannot wrap with finite credits,
+so the bounds are sums of small counts instead of differences of wrapping
+counters, and the
+conservation sums read the InitFC value less those counts. K-induction of
+depth 1 with yices on every partner assertion had still not returned after
+300 s. Split into nine groups in the same way, six proved within 1 to 33 s:
+the header sum (33 s), both fields, the idle property, the shadow state and
+the header bound. The link to the RTL, the data sum and the data bound
+returned neither with yices within 120 s nor with bitwuzla within 150 s (the
+data sum with bitwuzla was stopped after about a minute). Of the data bound,
+the parts on the credits in flight and on data pending or held without a
+header proved within 2 s each, while its bound by the InitFC value did not
+return within 90 s, with the class free or fixed to P. Each of the three
+open groups equates the unit's used and limit counters, which wrap at 12
+bits, with sums of the shadow counts. The solvers decide the same step at
+the 8-bit header width but not at the data width.
 
 The proofs also leave out:
 

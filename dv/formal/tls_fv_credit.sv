@@ -254,26 +254,23 @@ module tls_fv_credit
   logic init_done_q;
   hcred_t init_hdr_q;
   dcred_t init_data_q;
-  hcred_t freed_hdr_q;
+  hcred_t freed_hdr_q;  // freed by the partner since the InitFC
   dcred_t freed_data_q;
   logic update_owed_q;
-  hcred_t sent_freed_hdr_q;  // freed credits carried by the last value the partner sent
-  dcred_t sent_freed_data_q;
   hcred_t pend_hdr_q;  // consumed, neither sent nor refunded
   dcred_t pend_data_q;
-  hcred_t flight_hdr;  // consumed, neither refunded nor freed
-  dcred_t flight_data;
-  hcred_t held_hdr;  // sent, not yet freed by the partner
-  dcred_t held_data;
-  hcred_t spent_hdr_q;  // consumed by the egress since the InitFC
-  dcred_t spent_data_q;
-  hcred_t refunded_hdr_q;
-  dcred_t refunded_data_q;
+  hcred_t held_hdr_q;  // sent, not yet freed by the partner
+  dcred_t held_data_q;
+  hcred_t owed_hdr_q;  // freed, not yet carried by an UpdateFC
+  dcred_t owed_data_q;
+  logic [HCRED_W:0] flight_hdr;  // consumed, neither refunded nor freed
+  logic [DCRED_W:0] flight_data;
 
   tls_credit_avail_t [NUM_CLASSES-1:0] avail;
   tls_credit_avail_t avail_cls;
   logic fc_valid;
   logic fc_init;
+  logic fc_update;
   hcred_t fc_hdr;
   dcred_t fc_data;
   logic consume_valid;
@@ -284,25 +281,23 @@ module tls_fv_credit
   tls_credit_use_t consume;
   tls_credit_use_t refund;
 
-  // What is held by the partner is what was consumed and neither refunded, still pending nor
-  // freed, derived from the shadow for the same reason as the stored TLPs.
-  assign flight_hdr = spent_hdr_q - refunded_hdr_q - freed_hdr_q;
-  assign flight_data = spent_data_q - refunded_data_q - freed_data_q;
-  assign held_hdr = flight_hdr - pend_hdr_q;
-  assign held_data = flight_data - pend_data_q;
+  // The credits outstanding are kept as three counts, each moved by its own events. With
+  // finite credits none of them can wrap, so the bounds are sums of small counts.
+  assign flight_hdr = (HCRED_W + 1)'(pend_hdr_q) + (HCRED_W + 1)'(held_hdr_q);
+  assign flight_data = (DCRED_W + 1)'(pend_data_q) + (DCRED_W + 1)'(held_data_q);
   assign avail_cls = avail[cls];
   assign fc_init = !init_done_q;
   assign fc_valid = live && fc_try_i && (active_cls_i != 2'd3) && (!fc_init ||
       ((init_hdr_i < hcred_t'(HALF_HDR)) && (init_data_i < dcred_t'(HALF_DATA))));
+  assign fc_update = fc_valid && !fc_init;
   assign fc_hdr = fc_init ? init_hdr_i : ((init_hdr_q == '0) ? '0 : init_hdr_q + freed_hdr_q);
   assign fc_data = fc_init ? init_data_i : ((init_data_q == '0) ? '0 : init_data_q + freed_data_q);
 
   // With infinite credits nothing bounds the TLPs in flight, so the shadow keeps them below
   // half of each field to count them exactly.
   assign consume_valid = live && consume_try_i && (active_cls_i != 2'd3) &&
-      ((HCRED_W + 1)'(flight_hdr) < (HCRED_W + 1)'(HALF_HDR - 1)) &&
-      ((DCRED_W + 1)'(flight_data) + (DCRED_W + 1)'(consume_dcred_i) <
-       (DCRED_W + 1)'(HALF_DATA)) &&
+      (flight_hdr < (HCRED_W + 1)'(HALF_HDR - 1)) &&
+      (flight_data + (DCRED_W + 1)'(consume_dcred_i) < (DCRED_W + 1)'(HALF_DATA)) &&
       (avail_cls.hdr_inf || (avail_cls.hdr != '0)) &&
       (avail_cls.data_inf || (avail_cls.data >= dcred_t'(consume_dcred_i)));
   assign leave_valid = live && leave_try_i && (pend_hdr_q != '0) &&
@@ -310,9 +305,9 @@ module tls_fv_credit
                                       (dcred_t'(leave_dcred_i) <= pend_data_q));
   assign refund_valid = leave_valid && leave_refund_i;
   assign send_valid = leave_valid && !leave_refund_i;
-  assign free_valid = live && free_try_i && (held_hdr != '0) &&
-      ((held_hdr == hcred_t'(1)) ? (dcred_t'(free_dcred_i) == held_data) :
-                                      (dcred_t'(free_dcred_i) <= held_data));
+  assign free_valid = live && free_try_i && (held_hdr_q != '0) &&
+      ((held_hdr_q == hcred_t'(1)) ? (dcred_t'(free_dcred_i) == held_data_q) :
+                                      (dcred_t'(free_dcred_i) <= held_data_q));
 
   always_comb begin
     consume.cls   = cls;
@@ -329,32 +324,24 @@ module tls_fv_credit
       freed_hdr_q   <= '0;
       freed_data_q  <= '0;
       update_owed_q <= 1'b0;
-      sent_freed_hdr_q <= '0;
-      sent_freed_data_q <= '0;
       pend_hdr_q    <= '0;
       pend_data_q   <= '0;
-      spent_hdr_q   <= '0;
-      spent_data_q  <= '0;
-      refunded_hdr_q <= '0;
-      refunded_data_q <= '0;
+      held_hdr_q    <= '0;
+      held_data_q   <= '0;
+      owed_hdr_q    <= '0;
+      owed_data_q   <= '0;
     end else if (port_rst_i) begin
       init_done_q   <= 1'b0;
       freed_hdr_q   <= '0;
       freed_data_q  <= '0;
       update_owed_q <= 1'b0;
-      sent_freed_hdr_q <= '0;
-      sent_freed_data_q <= '0;
       pend_hdr_q    <= '0;
       pend_data_q   <= '0;
-      spent_hdr_q   <= '0;
-      spent_data_q  <= '0;
-      refunded_hdr_q <= '0;
-      refunded_data_q <= '0;
+      held_hdr_q    <= '0;
+      held_data_q   <= '0;
+      owed_hdr_q    <= '0;
+      owed_data_q   <= '0;
     end else begin
-      if (fc_valid && !fc_init) begin
-        sent_freed_hdr_q  <= freed_hdr_q;
-        sent_freed_data_q <= freed_data_q;
-      end
       if (fc_valid && fc_init) begin
         init_done_q <= 1'b1;
         init_hdr_q  <= init_hdr_i;
@@ -366,20 +353,17 @@ module tls_fv_credit
       end
       if (free_valid) begin
         update_owed_q <= 1'b1;
-      end else if (fc_valid && !fc_init) begin
+      end else if (fc_update) begin
         update_owed_q <= 1'b0;
       end
       pend_hdr_q <= pend_hdr_q + hcred_t'(consume_valid) - hcred_t'(leave_valid);
       pend_data_q <= pend_data_q + (consume_valid ? dcred_t'(consume_dcred_i) : '0) -
           (leave_valid ? dcred_t'(leave_dcred_i) : '0);
-      if (consume_valid) begin
-        spent_hdr_q  <= spent_hdr_q + hcred_t'(1);
-        spent_data_q <= spent_data_q + dcred_t'(consume_dcred_i);
-      end
-      if (refund_valid) begin
-        refunded_hdr_q  <= refunded_hdr_q + hcred_t'(1);
-        refunded_data_q <= refunded_data_q + dcred_t'(leave_dcred_i);
-      end
+      held_hdr_q <= held_hdr_q + hcred_t'(send_valid) - hcred_t'(free_valid);
+      held_data_q <= held_data_q + (send_valid ? dcred_t'(leave_dcred_i) : '0) -
+          (free_valid ? dcred_t'(free_dcred_i) : '0);
+      owed_hdr_q <= (fc_update ? '0 : owed_hdr_q) + hcred_t'(free_valid);
+      owed_data_q <= (fc_update ? '0 : owed_data_q) + (free_valid ? dcred_t'(free_dcred_i) : '0);
     end
   end
 
@@ -445,8 +429,13 @@ module tls_fv_credit
   assign rx_idle = open_q && !cur_valid_q && (stored_hdr == '0) && !drop_seen_q;
   assign rx_at_advertised = (&room_full) && (fc_pending || (&delivered_full));
 
-  // The partner's last value is its InitFC value plus the freed credits it carried. Classes
-  // with no InitFC show nothing.
+  // With finite credits the partner's last value less the egress's use is the InitFC value
+  // less the credits outstanding. With infinite credits the field shows the use negated.
+  // Classes with no InitFC show nothing.
+  logic [HCRED_W+1:0] partner_out_hdr;
+  logic [DCRED_W+1:0] partner_out_data;
+  hcred_t partner_used_hdr;
+  dcred_t partner_used_data;
   hcred_t partner_limit_hdr;
   dcred_t partner_limit_data;
   hcred_t partner_sum_hdr;
@@ -460,10 +449,16 @@ module tls_fv_credit
   logic partner_idle;
   logic partner_at_advertised;
 
-  assign partner_limit_hdr = (init_hdr_q == '0) ? '0 : init_hdr_q + sent_freed_hdr_q;
-  assign partner_limit_data = (init_data_q == '0) ? '0 : init_data_q + sent_freed_data_q;
-  assign partner_sum_hdr = partner_limit_hdr - spent_hdr_q + refunded_hdr_q;
-  assign partner_sum_data = partner_limit_data - spent_data_q + refunded_data_q;
+  assign partner_out_hdr = (HCRED_W + 2)'(flight_hdr) + (HCRED_W + 2)'(owed_hdr_q);
+  assign partner_out_data = (DCRED_W + 2)'(flight_data) + (DCRED_W + 2)'(owed_data_q);
+  assign partner_used_hdr = freed_hdr_q + pend_hdr_q + held_hdr_q;
+  assign partner_used_data = freed_data_q + pend_data_q + held_data_q;
+  assign partner_limit_hdr = (init_hdr_q == '0) ? '0 : init_hdr_q + freed_hdr_q - owed_hdr_q;
+  assign partner_limit_data = (init_data_q == '0) ? '0 : init_data_q + freed_data_q - owed_data_q;
+  assign partner_sum_hdr = (init_hdr_q == '0) ? -partner_used_hdr :
+      init_hdr_q - hcred_t'(partner_out_hdr);
+  assign partner_sum_data = (init_data_q == '0) ? -partner_used_data :
+      init_data_q - dcred_t'(partner_out_data);
 
   always_comb begin
     for (int c = 0; c < NUM_CLASSES; c++) begin
@@ -483,7 +478,7 @@ module tls_fv_credit
   assign partner_data_sum_ok = &partner_data_sum_here;
   assign partner_hdr_field_ok = (init_hdr_q == '0) || (avail_cls.hdr <= init_hdr_q);
   assign partner_data_field_ok = (init_data_q == '0) || (avail_cls.data <= init_data_q);
-  assign partner_idle = init_done_q && (pend_hdr_q == '0) && (held_hdr == '0) && !update_owed_q;
+  assign partner_idle = init_done_q && (pend_hdr_q == '0) && (held_hdr_q == '0) && !update_owed_q;
   assign partner_at_advertised = (avail_cls.hdr_inf || (avail_cls.hdr == init_hdr_q)) &&
       (avail_cls.data_inf || (avail_cls.data == init_data_q));
 
@@ -502,6 +497,7 @@ module tls_fv_credit
   logic rx_out_data_ok;
   logic rx_drop_ok;
   logic rx_closed_ok;
+  logic rx_codes_ok;
   logic rx_inv;
 
   assign rx_out_hdr  = (HCRED_W + 1)'(hcred_t'(consumed_hdr_q[cls] - returned_hdr_q[cls]));
@@ -538,46 +534,36 @@ module tls_fv_credit
   assign rx_closed_ok = open_q || ((u_rx.owed_q == '0) && !u_rx.out_valid_q &&
       (u_rx.init_q == '0) && !cur_valid_q && !drop_seen_q && (consumed_hdr_q == '0) && (consumed_data_q == '0) &&
       (returned_hdr_q == '0) && (returned_data_q == '0));
-  assign rx_inv = rx_count_ok && rx_rest_ok && rx_out_hdr_ok && (&fc_link_ok) &&
-      rx_drop_ok && rx_closed_ok && (u_rx.out_type_q != tls_class_e'(3)) &&
-      (u_rx.next_cls_q != tls_class_e'(3));
+  assign rx_codes_ok = (u_rx.out_type_q != tls_class_e'(3)) && (u_rx.next_cls_q != tls_class_e'(3));
+  assign rx_inv = rx_count_ok && rx_rest_ok && rx_out_hdr_ok && (&fc_link_ok) && rx_drop_ok &&
+      rx_closed_ok && rx_codes_ok;
 
   // Credits outstanding at the partner are those consumed and neither sent nor refunded,
   // those sent and not yet freed, and those freed but not yet carried by an UpdateFC.
-  hcred_t partner_out_hdr;
-  dcred_t partner_out_data;
-  logic   partner_link_ok;
-  logic   partner_rest_ok;
-  logic   partner_hdr_out_ok;
-  logic   partner_data_out_ok;
-  logic   partner_inv;
+  logic partner_link_ok;
+  logic partner_rest_ok;
+  logic partner_hdr_out_ok;
+  logic partner_data_out_ok;
+  logic partner_inv;
 
-  assign partner_out_hdr = hcred_t'(spent_hdr_q - refunded_hdr_q - sent_freed_hdr_q);
-  assign partner_out_data = dcred_t'(spent_data_q - refunded_data_q - sent_freed_data_q);
   assign partner_link_ok =
       (u_partner.init_done_q == (init_done_q ? (NUM_CLASSES'(1) << cls) : '0)) &&
       (!init_done_q || ((u_partner.hdr_inf_q[cls] == (init_hdr_q == '0)) &&
                         (u_partner.data_inf_q[cls] == (init_data_q == '0)) &&
-                        (u_partner.used_hdr_q[cls] == spent_hdr_q - refunded_hdr_q) &&
-                        (u_partner.used_data_q[cls] == spent_data_q - refunded_data_q) &&
+                        (u_partner.used_hdr_q[cls] == partner_used_hdr) &&
+                        (u_partner.used_data_q[cls] == partner_used_data) &&
                         (u_partner.limit_hdr_q[cls] == partner_limit_hdr) &&
                         (u_partner.limit_data_q[cls] == partner_limit_data)));
   assign partner_rest_ok = (init_done_q || ((pend_hdr_q == '0) && (pend_data_q == '0) &&
-      (freed_hdr_q == '0) && (freed_data_q == '0) && (sent_freed_hdr_q == '0) &&
-      (sent_freed_data_q == '0) && !update_owed_q && (spent_hdr_q == '0) &&
-      (spent_data_q == '0) && (refunded_hdr_q == '0) && (refunded_data_q == '0))) &&
-      (update_owed_q ||
-       ((sent_freed_hdr_q == freed_hdr_q) && (sent_freed_data_q == freed_data_q))) &&
+      (held_hdr_q == '0) && (held_data_q == '0) && (freed_hdr_q == '0) &&
+      (freed_data_q == '0) && !update_owed_q)) &&
+      (update_owed_q || ((owed_hdr_q == '0) && (owed_data_q == '0))) &&
       (init_hdr_q < hcred_t'(HALF_HDR)) && (init_data_q < dcred_t'(HALF_DATA));
-  assign partner_hdr_out_ok =
-      ((HCRED_W + 1)'(flight_hdr) < (HCRED_W + 1)'(HALF_HDR)) && (pend_hdr_q <= flight_hdr) &&
-      ((init_hdr_q == '0) || ((partner_out_hdr <= init_hdr_q) &&
-       (hcred_t'(freed_hdr_q - sent_freed_hdr_q) <= partner_out_hdr)));
-  assign partner_data_out_ok =
-      ((DCRED_W + 1)'(flight_data) < (DCRED_W + 1)'(HALF_DATA)) && (pend_data_q <= flight_data) &&
-      ((init_data_q == '0) || ((partner_out_data <= init_data_q) &&
-       (dcred_t'(freed_data_q - sent_freed_data_q) <= partner_out_data))) &&
-      ((pend_hdr_q != '0) || (pend_data_q == '0)) && ((held_hdr != '0) || (held_data == '0));
+  assign partner_hdr_out_ok = (flight_hdr < (HCRED_W + 1)'(HALF_HDR)) &&
+      ((init_hdr_q == '0) || (partner_out_hdr <= (HCRED_W + 2)'(init_hdr_q)));
+  assign partner_data_out_ok = (flight_data < (DCRED_W + 1)'(HALF_DATA)) &&
+      ((init_data_q == '0) || (partner_out_data <= (DCRED_W + 2)'(init_data_q))) &&
+      ((pend_hdr_q != '0) || (pend_data_q == '0)) && ((held_hdr_q != '0) || (held_data_q == '0));
   assign partner_inv = partner_link_ok && partner_rest_ok && partner_hdr_out_ok &&
       partner_data_out_ok;
 
@@ -624,6 +610,13 @@ module tls_fv_credit
       a_rx_data_field : assert (rx_data_field_ok);
       a_rx_idle : assert (!rx_idle || rx_at_advertised);
       a_rx_invariant : assert (rx_inv);
+      a_rx_count : assert (rx_count_ok);
+      a_rx_rest : assert (rx_rest_ok);
+      a_rx_out_hdr : assert (rx_out_hdr_ok);
+      a_rx_fc_link : assert (&fc_link_ok);
+      a_rx_drop : assert (rx_drop_ok);
+      a_rx_closed : assert (rx_closed_ok);
+      a_rx_codes : assert (rx_codes_ok);
     end
   end
 `endif
@@ -636,7 +629,7 @@ module tls_fv_credit
   end
 `endif
 
-  // Partner counters, bounded
+  // Partner counters
 `ifdef FV_PARTNER
   always_comb begin
     if (check) begin
@@ -646,6 +639,49 @@ module tls_fv_credit
       a_partner_data_field : assert (partner_data_field_ok);
       a_partner_idle : assert (!partner_idle || partner_at_advertised);
       a_partner_invariant : assert (partner_inv);
+      a_partner_link : assert (partner_link_ok);
+      a_partner_rest : assert (partner_rest_ok);
+      a_partner_hdr_out : assert (partner_hdr_out_ok);
+      a_partner_data_out : assert (partner_data_out_ok);
+    end
+  end
+`endif
+
+  // One full credit cycle of the class: the header credits used up, freed, carried by an
+  // UpdateFC and shown at the InitFC value again with the limit moved
+`ifdef FV_PARTNER_CYCLE
+  logic cycle_empty_q;
+  logic cycle_update_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cycle_empty_q  <= 1'b0;
+      cycle_update_q <= 1'b0;
+    end else begin
+      if (init_done_q && (init_hdr_q != '0) && (avail_cls.hdr == '0)) begin
+        cycle_empty_q <= 1'b1;
+      end
+      if (cycle_empty_q && fc_update && (freed_hdr_q != '0)) begin
+        cycle_update_q <= 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    if (check) begin
+      c_partner_cycle :
+      cover (cycle_update_q && partner_idle && partner_at_advertised &&
+          (u_partner.limit_hdr_q[cls] != init_hdr_q));
+    end
+  end
+`endif
+
+  // The bounds on the credits outstanding alone, for test bugs that break a sum first
+`ifdef FV_PARTNER_OUT
+  always_comb begin
+    if (check) begin
+      a_partner_hdr_out : assert (partner_hdr_out_ok);
+      a_partner_data_out : assert (partner_data_out_ok);
     end
   end
 `endif
@@ -671,6 +707,27 @@ module tls_fv_credit
   a_rx_data_bound :
   assert property (@(posedge clk_i) disable iff (!check) 1'b1 |-> rx_out_data_ok);
 
+  a_rx_count :
+  assert property (@(posedge clk_i) disable iff (!check) 1'b1 |-> rx_count_ok);
+
+  a_rx_rest :
+  assert property (@(posedge clk_i) disable iff (!check) 1'b1 |-> rx_rest_ok);
+
+  a_rx_out_hdr :
+  assert property (@(posedge clk_i) disable iff (!check) 1'b1 |-> rx_out_hdr_ok);
+
+  a_rx_fc_link :
+  assert property (@(posedge clk_i) disable iff (!check) 1'b1 |-> &fc_link_ok);
+
+  a_rx_drop :
+  assert property (@(posedge clk_i) disable iff (!check) 1'b1 |-> rx_drop_ok);
+
+  a_rx_closed :
+  assert property (@(posedge clk_i) disable iff (!check) 1'b1 |-> rx_closed_ok);
+
+  a_rx_codes :
+  assert property (@(posedge clk_i) disable iff (!check) 1'b1 |-> rx_codes_ok);
+
   a_partner_hdr_sum :
   assert property (@(posedge clk_i) disable iff (!check) 1'b1 |-> partner_hdr_sum_ok);
 
@@ -688,6 +745,18 @@ module tls_fv_credit
 
   a_partner_invariant :
   assert property (@(posedge clk_i) disable iff (!check) 1'b1 |-> partner_inv);
+
+  a_partner_link :
+  assert property (@(posedge clk_i) disable iff (!check) 1'b1 |-> partner_link_ok);
+
+  a_partner_rest :
+  assert property (@(posedge clk_i) disable iff (!check) 1'b1 |-> partner_rest_ok);
+
+  a_partner_hdr_out :
+  assert property (@(posedge clk_i) disable iff (!check) 1'b1 |-> partner_hdr_out_ok);
+
+  a_partner_data_out :
+  assert property (@(posedge clk_i) disable iff (!check) 1'b1 |-> partner_data_out_ok);
 
   a_class_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !started_q) stable_cls);

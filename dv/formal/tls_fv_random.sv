@@ -96,7 +96,7 @@ module tls_fv_random;
       .leave_refund_i(credit_raw[49] && credit_raw[50]),
       .leave_dcred_i  (u_credit.pend_hdr_q == 8'd1 ? 6'(u_credit.pend_data_q) : 6'(credit_raw[52:51])),
       .free_try_i(credit_raw[57] && !credit_hold_q),
-      .free_dcred_i(u_credit.held_hdr == 8'd1 ? 6'(u_credit.held_data) : 6'(credit_raw[59:58]))
+      .free_dcred_i(u_credit.held_hdr_q == 8'd1 ? 6'(u_credit.held_data_q) : 6'(credit_raw[59:58]))
   );
 
   // L1 COORDINATION
@@ -149,6 +149,7 @@ module tls_fv_random;
   int unsigned seen_rx_idle;
   int unsigned seen_partner_idle;
   int unsigned seen_credit[10];
+  int unsigned seen_credit_inv[10];
   int unsigned seen_up_l1;
   int unsigned seen_exit_due;
 
@@ -183,7 +184,25 @@ module tls_fv_random;
       seen_credit[8] <= seen_credit[8] + 32'(u_credit.init_done_q && u_credit.consume_try_i &&
           (u_credit.init_data_q != '0) && (u_credit.avail_cls.data < 12'(u_credit.consume_dcred_i)));
       seen_credit[9] <= seen_credit[9] + 32'(u_credit.update_owed_q &&
-          (u_credit.pend_hdr_q != '0) && (u_credit.held_hdr != '0));
+          (u_credit.pend_hdr_q != '0) && (u_credit.held_hdr_q != '0));
+      seen_credit_inv[0] <= seen_credit_inv[0] + 32'(
+          (u_credit.consumed_hdr_q[u_credit.cls] != '0) && (u_credit.returned_hdr_q[u_credit.cls] != '0));
+      seen_credit_inv[1] <= seen_credit_inv[1] + 32'(u_credit.cls != tls_pkg::CLS_P && u_credit.rx_inv);
+      seen_credit_inv[2] <= seen_credit_inv[2] + 32'(u_credit.u_rx.out_valid_q &&
+          !u_credit.u_rx.owed_q[u_credit.u_rx.out_type_q]);
+      seen_credit_inv[3] <= seen_credit_inv[3] + 32'(u_credit.drop_seen_q);
+      seen_credit_inv[4] <= seen_credit_inv[4] + 32'(u_credit.started_q && !u_credit.open_q);
+      seen_credit_inv[5] <= seen_credit_inv[5] + 32'(u_credit.u_rx.out_valid_q &&
+          (u_credit.u_rx.out_type_q == tls_pkg::CLS_CPL));
+      seen_credit_inv[6] <= seen_credit_inv[6] + 32'(u_credit.init_done_q &&
+          (u_credit.init_data_q != '0) && (u_credit.freed_data_q != '0) &&
+          (u_credit.u_partner.limit_data_q[u_credit.cls] != u_credit.init_data_q));
+      seen_credit_inv[7] <= seen_credit_inv[7] + 32'(u_credit.update_owed_q &&
+          (u_credit.owed_data_q != '0));
+      seen_credit_inv[8] <= seen_credit_inv[8] + 32'(u_credit.init_done_q &&
+          (u_credit.init_hdr_q != '0) && (u_credit.partner_out_hdr == 10'(u_credit.init_hdr_q)));
+      seen_credit_inv[9] <= seen_credit_inv[9] + 32'(u_credit.init_done_q &&
+          (u_credit.init_data_q != '0) && (u_credit.partner_out_data == 14'(u_credit.init_data_q)));
       seen_exit_due <= seen_exit_due + 32'(u_pm.exit_due != '0);
     end
   end
@@ -207,6 +226,7 @@ module tls_fv_random;
     seen_rx_idle = 0;
     seen_partner_idle = 0;
     seen_credit = '{default: 0};
+    seen_credit_inv = '{default: 0};
     seen_up_l1 = 0;
     seen_exit_due = 0;
     rst_n = 1'b0;
@@ -246,12 +266,26 @@ module tls_fv_random;
     require(seen_credit[7], "partner header credits used up");
     require(seen_credit[8], "partner data credits short of a TLP");
     require(seen_credit[9], "partner update owed with TLPs pending and held");
+    require(seen_credit_inv[0], "receive counts and returns both moved");
+    require(seen_credit_inv[1], "receive invariants with class P at rest");
+    require(seen_credit_inv[2], "receive update in flight and no longer owed");
+    require(seen_credit_inv[3], "receive drop on its way to the counters");
+    require(seen_credit_inv[4], "receive side closed after a reset");
+    require(seen_credit_inv[5], "receive completion update in flight");
+    require(seen_credit_inv[6], "partner limit moved by an UpdateFC");
+    require(seen_credit_inv[7], "partner update owed with freed data");
+    require(seen_credit_inv[8], "partner header credits all outstanding");
+    require(seen_credit_inv[9], "partner data credits all outstanding");
     require(seen_up_l1, "upstream L1 requested");
     require(seen_exit_due, "port in a low state holding work");
     $display("%0d cycles, reached %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", cycle, seen_track_pop,
              seen_track_waited, seen_track_unlinked, seen_unlink_kept, seen_unlink_missed,
              seen_unlink_popped, seen_rx_idle, seen_partner_idle, seen_up_l1, seen_exit_due);
     $display("credit cases reached %p", seen_credit);
+    $display("credit invariant cases reached %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d",
+             seen_credit_inv[0], seen_credit_inv[1], seen_credit_inv[2], seen_credit_inv[3],
+             seen_credit_inv[4], seen_credit_inv[5], seen_credit_inv[6], seen_credit_inv[7],
+             seen_credit_inv[8], seen_credit_inv[9]);
     $display("TEST PASSED");
     $finish;
   end

@@ -108,7 +108,7 @@ ordering queues. Runs that still fail are in the known issues.
 | --- | --- | --- | --- |
 | RTL line coverage over the regression | 90% | 99.7% (1542 of 1547 measured lines), branches 99.3% (667 of 672) | `make coverage` |
 | functional cover bins | 90% | 100% (816 of 816), and every cover window hit | `make coverage` |
-| proofs of the ordering queue, credit counters and L1 coordination | unbounded | unbounded: L1 coordination (abc pdr), receive credit counters (k-induction, in `make formal`), ordering lists, unlink and hold rules (k-induction, `make formal-long`). Bounded at 6 steps: the ordering pass rules (undecided unbounded) and the partner credit counters. 22 deliberate test bugs each fail their proof | `make formal`, `make formal-long` |
+| proofs of the ordering queue, credit counters and L1 coordination | unbounded | unbounded: L1 coordination (abc pdr), receive credit counters (k-induction, in `make formal`), ordering lists, unlink and hold rules (k-induction, `make formal-long`). Bounded at 6 steps: the ordering pass rules (undecided unbounded). Bounded at 7 steps: the partner credit counters (undecided unbounded), one step short of a full credit cycle. 34 deliberate test bugs each fail their proof | `make formal`, `make formal-long` |
 | mutants, each against the test in its row | every one killed, at most two waived | 70 rows: 67 killed, 1 proved equivalent, 2 waived | `make mutants` |
 | synthesized netlist from unknown state, through reset and a short traffic test | passes | passes (netlist of the RTL before the take-time routing) | `make gate` |
 
@@ -231,9 +231,17 @@ Outside continuous integration:
   `make formal-long` fails on it, and in `make formal` it stays bounded at
   6 steps, short of the 12 steps that fill every entry of both sources,
   unlink one and drain them (a seventh step of `order-hold` took 212 s).
-  `credit-partner` is bounded at 6 steps after two attempts at k-induction
-  and one with abc pdr. The invariants of the unbounded tasks have no
-  deliberate test bugs and no SVA twins. `make formal-long` has not been
+  `credit-partner` is bounded at 7 steps (54 s in `make formal`) after
+  three attempts at k-induction and one with abc pdr. The third, on a
+  rebuilt shadow, proved six of nine groups of assertions but not the link
+  to the RTL, the data sum and the data bound, which equate the unit's
+  12-bit counters with sums of the shadow counts. A full credit cycle
+  (every header credit consumed, sent, freed, carried by an UpdateFC and
+  shown again) takes 8 steps, and the eighth step returned neither within
+  12 minutes with abc bmc3 nor within 20 minutes with yices. No bounded run
+  reaches the wrap of a credit field. Three credit invariants read only the
+  harness's shadow, so their test bugs change the harness, not the RTL.
+  `make formal-long` has not been
   run end to end (its tasks were run one at a time). The proofs leave out
   more than two sources, an IDO table of more than one row,
   `tls_credit_track`, the PME_TO_Ack collection and the routing time before
