@@ -554,6 +554,12 @@ package tb_tls_model_pkg;
     longint unsigned failed_cycle[$];  // cycle its failing last beat was taken
     bit [MAX_PORTS-1:0] failed_out[$];
     tb_tlp overflowed[$];  // TLPs sent beyond the switch's credits, not yet predicted
+    // Sources whose TLPs a test holds ahead of routing, and the latest cycle of that routing
+    bit route_wait[MAX_PORTS];
+    longint unsigned route_bound[MAX_PORTS];  // zero until the test knows it
+    // TLPs each port sent while its log was on
+    bit keep_sent[MAX_PORTS];
+    tb_tlp sent[MAX_PORTS][$];
 
     function new();
       for (int p = 0; p < MAX_PORTS; p++) begin
@@ -574,6 +580,9 @@ package tb_tls_model_pkg;
         reset_start[p] = 0;
         reset_open[p] = 0;
         not_ready[p] = 0;
+        route_wait[p] = 0;
+        route_bound[p] = 0;
+        keep_sent[p] = 0;
         for (int x = 0; x < 4; x++) intx_port[p][x] = 0;
       end
       for (int x = 0; x < 4; x++) intx_up[x] = 0;
@@ -1693,6 +1702,7 @@ package tb_tls_model_pkg;
       int found = -1;
       int found_bad_order = -1;
       tb_expect e;
+      if (keep_sent[egress]) sent[egress].push_back(t);
       foreach (pend[egress][i]) begin
         if (tlp_match(pend[egress][i], t)) begin
           if (order_ok(egress, i)) begin
@@ -1800,12 +1810,17 @@ package tb_tls_model_pkg;
     // A held TLP whose first 256 bits entered more than the exit bound ago
     // A TLP that met an outstanding request may see the state entered first, and then the port
     // leaves it at once, which is taken as within four cycles of the entry.
+    // A TLP held ahead of routing counts from the routing bound the test gives.
     function tb_expect wake_overdue(int unsigned egress);
       longint unsigned entry_limit = port[egress].low_since + 4;
       foreach (pend[egress][i]) begin
-        if (!pend[egress][i].optional && cycle > pend[egress][i].head_cycle + EXIT_BOUND &&
-            cycle > entry_limit)
-          return pend[egress][i];
+        tb_expect e = pend[egress][i];
+        longint unsigned from = e.head_cycle;
+        if (e.src < MAX_PORTS && route_wait[e.src]) begin
+          if (route_bound[e.src] == 0) continue;
+          if (route_bound[e.src] > from) from = route_bound[e.src];
+        end
+        if (!e.optional && cycle > from + EXIT_BOUND && cycle > entry_limit) return e;
       end
       return null;
     endfunction

@@ -1315,6 +1315,7 @@ package tb_tls_test_pkg;
     `include "tb_tls_tests_kinds.svh"
     `include "tb_tls_tests_extra.svh"
     `include "tb_tls_tests_holes.svh"
+    `include "tb_tls_tests_review_a.svh"
 
     task run();
       wait_cycles(3);
@@ -1343,6 +1344,7 @@ package tb_tls_test_pkg;
         "order_ido":
         for (int p = 0; p < NUM_PORTS; p++) model.port[p].set_partner_credits(8, 64, 2, 2, 8, 64);
         "credit_zero_data", "owed_sleep", "overflow_down": holes_pre_reset();
+        "review_exit_routed", "review_init_wait": held_route_pre_reset();
         default: ;
       endcase
       reset_dut();
@@ -1455,6 +1457,9 @@ package tb_tls_test_pkg;
         "pme_mix": test_pme_mix();
         "bcast_poison": test_bcast_poison();
         "overflow_down": test_overflow_down();
+        "review_exit_routed": test_review_exit_routed();
+        "review_init_wait": test_review_init_wait();
+        "review_open_drain": test_review_open_drain();
         default: $fatal(1, "no test named %s", test_name);
       endcase
       finish_test();
