@@ -435,6 +435,26 @@ power_link_down       each downstream link going down in L0s, in L1, and with
                       an L0s or an L1 request that its partner answers only
                       after 200 cycles, then back with a write from the
                       device in its first cycle and traffic both ways
+review_exit_routed    port 0 with six failed requests held at stalled links
+                      and every other entry used by TLPs for port 1, so a
+                      max-payload write or completion for port 3, asleep in
+                      L1, waits ahead of routing and fills the pipeline. One
+                      link is released, and ``pm_exit`` must follow within
+                      12 cycles of the next beat port 0 takes, which bounds
+                      the routing. The TLP must reach port 3 once
+review_init_wait      the same fill with a one-word read, write or completion
+                      for port 2, whose link drops and comes back while it
+                      waits. ``fc_init_ready`` must stay low until two
+                      stalled links have moved and then rise with the rest
+                      still held, the TLP never reaches the new device, and
+                      a read gets one UR
+review_open_drain     short writes to port 2 from every other port before,
+                      during and after a link drop of port 2, every other
+                      round with a queue of over a hundred writes and a short
+                      drop. ``fc_init_ready`` must rise while writes keep
+                      arriving, nothing taken before the drop reaches the new
+                      device, everything taken after the rise arrives, and
+                      each source's writes arrive in order
 ====================  ==========================================================
 
 Each reset test sends a request in the first cycle the port accepts after
@@ -496,8 +516,9 @@ The main tests run in the default build and with two downstream ports.
 Smoke, enumeration and random traffic also run with eight downstream ports
 and with 128-byte and 512-byte payloads. The wake tests other than
 ``wake_credit``, ``pme_ack_link`` and ``pme_join_answer`` also run with eight
-downstream ports. ``reset_held_route``, ``reset_held_peer`` and ``reset_held_more`` run only
-with eight downstream ports, where their case exists.
+downstream ports. ``reset_held_route``, ``reset_held_peer``, ``reset_held_more``,
+``review_exit_routed`` and ``review_init_wait`` run only with eight downstream
+ports, where their case exists.
 
 Power figures
 -------------

@@ -159,8 +159,12 @@
       end
       took = cycle - resumed;
       exited = model.port[e].pm_exit;
-      $display("%s: port %0d moved at %0d, port 0 took a beat at %0d, %s %0d cycles later", what,
-               stalled[0], moved, resumed, exited ? "pm_exit" : "no pm_exit", took);
+      if (exited)
+        $display("%s: port %0d moved at %0d, port 0 took a beat at %0d, pm_exit %0d cycles later",
+                 what, stalled[0], moved, resumed, took);
+      else
+        $display("%s: port %0d moved at %0d, port 0 took a beat at %0d, no pm_exit %0d %s", what,
+                 stalled[0], moved, resumed, took, "cycles later");
 
       // B takes the entry of the next link, and leaves only once
       review_move_link(stalled[1], what, linked);
@@ -310,7 +314,8 @@
         $fatal(1, "%s: %s taken before the reset reached the new device at port %0d", what,
                target.describe(), e);
       model.keep_sent[e] = 0;
-      $display("%s: M never reached port %0d%s", what, e, (kind == K_MRD) ? ", one UR" : "");
+      if (kind == K_MRD) $display("%s: M never reached port %0d, one UR", what, e);
+      else $display("%s: M never reached port %0d", what, e);
       enumerate();
       settle();
       traffic_after_reset(e, b);
