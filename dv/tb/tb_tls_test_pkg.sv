@@ -1317,6 +1317,7 @@ package tb_tls_test_pkg;
     `include "tb_tls_tests_holes.svh"
     `include "tb_tls_tests_review_c.svh"
     `include "tb_tls_tests_review_b.svh"
+    `include "tb_tls_tests_review_a.svh"
 
     task run();
       wait_cycles(3);
@@ -1347,6 +1348,7 @@ package tb_tls_test_pkg;
         "credit_zero_data", "owed_sleep", "overflow_down": holes_pre_reset();
         "review_reset_rx", "review_np_blocked_peer": review_c_pre_reset();
         "review_window_wait": review_b_pre_reset();
+        "review_exit_routed", "review_init_wait": held_route_pre_reset();
         default: ;
       endcase
       reset_dut();
@@ -1467,6 +1469,9 @@ package tb_tls_test_pkg;
         "review_window_wait": test_review_window_wait();
         "review_sbr_take": test_review_sbr_take();
         "review_cfg_fence": test_review_cfg_fence();
+        "review_exit_routed": test_review_exit_routed();
+        "review_init_wait": test_review_init_wait();
+        "review_open_drain": test_review_open_drain();
         default: $fatal(1, "no test named %s", test_name);
       endcase
       finish_test();
