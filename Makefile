@@ -89,8 +89,9 @@ mutants:
 # deliberate test bug of dv/formal/test_bugs.tsv, applied to a copy, must make its proof fail.
 FORMAL_DIR     = $(abspath $(BUILD))/formal
 FORMAL_PROOFS := order-fifo order-hold order-pass order-unlink credit-rx credit-rxbound credit-partner pm
-# Unbounded proofs by k-induction, too slow for CI
-FORMAL_LONG_PROOFS := order-prove_fifo order-prove_unlink order-prove_hold order-prove_pass
+# Unbounded proofs by k-induction and the pass rules to 12 steps, too slow for CI
+FORMAL_LONG_PROOFS := order-prove_fifo order-prove_unlink order-prove_hold order-prove_pass \
+  order-pass_deep
 FORMAL_BUGS   := $(shell cut -f1 dv/formal/test_bugs.tsv | tail -n +2)
 FORMAL_SIM_RTL = rtl/tls_pkg.sv rtl/lib/tls_tile_pkg.sv rtl/lib/tls_tile_read.sv \
   rtl/lib/tls_regfile_1r1w.sv rtl/lib/tls_regfile_1r1w_asap7.sv rtl/tls_order_ido.sv \
