@@ -706,29 +706,69 @@ traffic.
 
 ``make formal-long`` runs the ordering proofs again without a bound, by
 k-induction of depth 1 with ``smtbmc boolector`` and a time-out of 1,800 s
-each. These tasks add strengthening invariants to the harness, which the
-induction step assumes and checks like any other assertion. ``prove_hold``
-and ``prove_pass`` take the list invariants (named ``i_``) as assumptions,
-because ``prove_fifo`` and ``prove_unlink`` prove them under the same
-stimulus, and assert the stamp invariants (named ``s_``). The target is not
-part of continuous integration because of its run time.
+each, and ``pass_deep`` runs the properties of ``order-pass`` to a bound of
+12 steps with ``abc bmc3``. The unbounded tasks add strengthening invariants
+to the harness, which the induction step assumes and checks like any other
+assertion. The target is not part of continuous integration because of its
+run time.
 
 ==============  ===========================  ==================================
 Proof           Properties                   Result
 ==============  ===========================  ==================================
-prove_fifo      as order-fifo                proved, 337 s
-prove_unlink    as order-unlink              proved, 311 s
-prove_hold      as order-hold                proved, 1,328 s
-prove_pass      as order-pass                undecided after 1,477 s, run
-                                             before the last two changes
+prove_fifo      as order-fifo                proved, 203 s
+prove_unlink    as order-unlink              proved, 217 s
+prove_hold      as order-hold                proved, 1,303 s
+prove_pass      as order-pass                proved, 6 s
+pass_deep       as order-pass                no counterexample in 12 steps,
+                                             1,840 s
 ==============  ===========================  ==================================
 
-The times were taken on the shared 8-core machine at a load average of 17 to
-27. The last two changes to ``prove_hold`` and ``prove_pass`` were the exact
-eligibility invariant of the head and the assumed list invariants, which
-made ``prove_hold`` close. ``prove_pass`` has not been decided with them,
-so ``order-pass`` stays bounded, which is a miss (What the proofs leave
-out).
+The times were taken one task at a time on the shared 8-core machine while
+other work kept its load average at 10 to 19.
+
+Three tasks take as assumptions invariants that another task proves. This
+is sound only where the proving task has no narrower environment, so we keep
+the stimulus, the assumptions and the defines that change what the harness
+drives the same in all of them. The defines that pick the properties
+(``FV_FIFO``, ``FV_HOLD``, ``FV_PASS``, ``FV_UNLINK``, ``FV_UNLINK_POP``) and
+those that add the invariants (``FV_INVARIANTS``, ``FV_STAMP_INVARIANTS``)
+add only assertions and shadow registers, and every task assumes only the
+reset in step 0 and the held choice of the tracked entry. No assumed
+invariant depends on one that it helps to prove.
+
+====================================  ==============  ==========================
+Assumed invariants                    Proved by       Assumed by
+====================================  ==============  ==========================
+list invariants, named ``i_``         prove_fifo,     prove_hold, prove_pass,
+(31 names, 162 assertions)            prove_unlink    pass_deep
+stamp invariants, named ``s_``        prove_hold      prove_pass
+(21 names, 153 assertions)
+====================================  ==============  ==========================
+
+``a_pass_rules`` follows from the stamp and list invariants in the same
+cycle. An entry that is not exempt and has a posted request before it that
+it may not pass is fenced with an open fence (``s_fence_cover``), such a
+head is not ready (``s_head_ready``), and the tracked entry's posted
+requests are the ones its stamp counts (``s_track_before``). So ``prove_pass`` closes at once,
+and a fault that breaks the passing rules must break an invariant that
+``prove_hold``, ``prove_fifo`` or ``prove_unlink`` asserts. ``prove_pass``
+means nothing without them. ``prove_pass`` and ``pass_deep`` also check that
+``a_pass_rules`` is the one assertion left, so a name pattern cannot turn it
+into an assumption.
+
+A bounded proof deep enough to fill every entry of both sources, unlink one
+and drain them needs 12 steps. Step 0 is the reset. A source links one entry
+a cycle, so all eight entries are queued after steps 1 to 4, and a link
+shows at its head one cycle later. The egress pops one head a cycle, so
+with the unlink and the first pop in step 5 the last of the seven remaining
+pops comes in step 11. A relink needs an entry of source 1 that is not
+queued, so with both sources full it waits for a pop, and its request is
+registered before the list takes it. The relinked entry is then queued after
+step 7, and the nine pops end in step 13, which needs 14 steps.
+``pass_deep`` takes the list invariants as assumptions, because without
+them the eighth step alone took 69 s (What the proofs leave out). With them
+its eighth step took 19 s, each later step two to four times as long as the
+one before, and the twelfth 1,311 s.
 
 What the proofs show
 ~~~~~~~~~~~~~~~~~~~~
@@ -930,18 +970,28 @@ whole ``make formal``           126
 What the proofs leave out
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``order-pass`` and ``credit-partner`` are bounded, which misses the
-requirement of unbounded proofs. The receive credit counters are proved
-without a bound in ``make formal``, and the ordering lists, the unlink and
-``order-hold`` by ``make formal-long``. Five cycles of traffic link at most
-five entries per source, so the bounded proofs never reach the epochs of the
-posted stamps (every eight posted pops at four entries), their wrap or the
-aging of waiting entries, and no partner credit counter comes near the end
-of its field. A bounded proof deep enough to fill every entry of both
-sources, unlink or relink one and drain them needs at least 12 steps. That
-depth is also missed for ``order-pass``. We measured it on ``order-hold``
-with the unlink in, whose seventh step took 212 s while the eighth had not
-returned after 7 minutes. These runs did not decide:
+``credit-partner`` is bounded, which misses the requirement of unbounded
+proofs. The receive credit counters are proved without a bound in ``make
+formal``, and the ordering lists, the unlink, ``order-hold`` and
+``order-pass`` by ``make formal-long``. In continuous integration the
+ordering proofs stay bounded at 6 steps. Five cycles of traffic link at most
+five entries per source, so these bounded proofs never reach the epochs of
+the posted stamps (every eight posted pops at four entries), their wrap or
+the aging of waiting entries, and no partner credit counter comes near the
+end of its field. The 12 steps of ``pass_deep`` leave room for the first
+epoch (eight posted pops of one source end in step 9 at the earliest), but
+not for the second or the wrap, and no bounded run of the ordering harness
+reaches the relink into a full source, which needs 14 steps. These runs of the bounded pass
+rules did not reach 12 steps:
+
+* ``abc bmc3`` without assumed invariants, whose first seven steps took 3 s
+  and the eighth 69 s, stopped after 2 minutes;
+* ``smtbmc yices`` without assumed invariants, whose seventh step took 19 s
+  and whose eighth had not returned after 4.6 minutes.
+
+We measured the depth on ``order-hold`` too, with the unlink in, whose
+seventh step took 212 s while the eighth had not returned after 7 minutes.
+These runs did not decide:
 
 * ``abc pdr`` on the whole ordering harness for 7 minutes at four entries
   and 14 minutes at three, and on the ``order-pass`` task for 8 minutes,
@@ -954,8 +1004,8 @@ returned after 7 minutes. These runs did not decide:
 * ``abc pdr`` on the whole credit harness for 8 minutes and on the
   ``credit-partner`` task for 8 minutes.
 
-The stamp invariants are proved by ``prove_hold``. ``order-pass`` needs the
-same invariants and its own induction step, which has not returned. The unit
+The stamp invariants are proved by ``prove_hold``, and ``prove_pass`` takes
+them as assumptions instead of proving them a second time. The unit
 testbench of the ordering queues and the top-level regression cover the
 deeper cases in simulation.
 

@@ -108,7 +108,7 @@ ordering queues. Runs that still fail are in the known issues.
 | --- | --- | --- | --- |
 | RTL line coverage over the regression | 90% | 99.7% (1542 of 1547 measured lines), branches 99.3% (667 of 672) | `make coverage` |
 | functional cover bins | 90% | 100% (816 of 816), and every cover window hit | `make coverage` |
-| proofs of the ordering queue, credit counters and L1 coordination | unbounded | unbounded: L1 coordination (abc pdr), receive credit counters (k-induction, in `make formal`), ordering lists, unlink and hold rules (k-induction, `make formal-long`). Bounded at 6 steps: the ordering pass rules (undecided unbounded) and the partner credit counters. 22 deliberate test bugs each fail their proof | `make formal`, `make formal-long` |
+| proofs of the ordering queue, credit counters and L1 coordination | unbounded | unbounded: L1 coordination (abc pdr), receive credit counters (k-induction, in `make formal`), ordering lists, unlink, hold and pass rules (k-induction, `make formal-long`). Bounded at 6 steps: the partner credit counters. The ordering pass rules also hold to 12 steps (abc bmc3, `make formal-long`). 22 deliberate test bugs each fail their proof | `make formal`, `make formal-long` |
 | mutants, each against the test in its row | every one killed, at most two waived | 70 rows: 67 killed, 1 proved equivalent, 2 waived | `make mutants` |
 | synthesized netlist from unknown state, through reset and a short traffic test | passes | passes (netlist of the RTL before the take-time routing) | `make gate` |
 
@@ -188,7 +188,7 @@ Outside continuous integration:
 | Target | What it does |
 | --- | --- |
 | `make coverage` | the whole regression with Verilator line, branch and covergroup coverage, merged and checked against the exclusion list, and the count of every cover window |
-| `make formal-long` | the unbounded proofs of the ordering queue by k-induction (`prove_fifo` 337 s, `prove_unlink` 311 s, `prove_hold` 1,328 s; `prove_pass` undecided) |
+| `make formal-long` | the unbounded proofs of the ordering queue by k-induction (`prove_fifo` 203 s, `prove_unlink` 217 s, `prove_hold` 1,303 s, `prove_pass` 6 s) and the pass rules to 12 steps (`pass_deep`, 1,840 s) |
 | `make model` | the Murphi models with rumur (`apt-get install rumur`) |
 | `make synth` | synthesis and timing of the default build with OpenROAD-flow-scripts (`FLOW_HOME`) |
 | `make pnr` | place and route of the default build's units one at a time (`PNR_UNITS`), and a table of their slack, size and router DRC |
@@ -225,19 +225,18 @@ Outside continuous integration:
   specification allows.
 * `reset_core_phase` lowers the core reset on a rising edge, because the
   coverage monitor notices a power-on reset only at the next falling edge.
-* Proofs: `order-pass` (the passing rules of the ordering queue) is
-  undecided without a bound. Its induction step ran 25 minutes with every
-  invariant asserted and 22 minutes in its final form without a result, so
-  `make formal-long` fails on it, and in `make formal` it stays bounded at
-  6 steps, short of the 12 steps that fill every entry of both sources,
-  unlink one and drain them (a seventh step of `order-hold` took 212 s).
-  `credit-partner` is bounded at 6 steps after two attempts at k-induction
-  and one with abc pdr. The invariants of the unbounded tasks have no
-  deliberate test bugs and no SVA twins. `make formal-long` has not been
-  run end to end (its tasks were run one at a time). The proofs leave out
-  more than two sources, an IDO table of more than one row,
-  `tls_credit_track`, the PME_TO_Ack collection and the routing time before
-  `tls_pm`.
+* Proofs: `credit-partner` is bounded at 6 steps, short of the 12 steps
+  required of a proof left bounded, after two attempts at k-induction and
+  one with abc pdr. `prove_pass` takes the stamp invariants that
+  `prove_hold` proves as assumptions, so it shows the passing rules only
+  together with `prove_hold`. The ordering proofs in `make formal` stay
+  bounded at 6 steps, and the 12 steps of `pass_deep` drain both sources
+  after an unlink but not after a relink into a full source, which needs 14.
+  The invariants of the unbounded tasks have no deliberate test bugs and no
+  SVA twins. `make formal-long` has not been run end to end (its tasks were
+  run one at a time). The proofs leave out more than two sources, an IDO
+  table of more than one row, `tls_credit_track`, the PME_TO_Ack collection
+  and the routing time before `tls_pm`.
 * Synthesis: the table comes from the RTL before the routing by the ports
   open at the take. `make gate` ran on that netlist, with the default build
   only and without resets in mid-traffic, errors, power states or
