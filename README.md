@@ -108,7 +108,7 @@ ordering queues. Runs that still fail are in the known issues.
 | --- | --- | --- | --- |
 | RTL line coverage over the regression | 90% | 99.7% (1542 of 1547 measured lines), branches 99.3% (667 of 672) | `make coverage` |
 | functional cover bins | 90% | 100% (816 of 816), and every cover window hit | `make coverage` |
-| proofs of the ordering queue, credit counters and L1 coordination | unbounded | unbounded: L1 coordination (abc pdr), receive credit counters (k-induction, in `make formal`), ordering lists, unlink and hold rules (k-induction, `make formal-long`). Bounded at 6 steps: the ordering pass rules (undecided unbounded). Bounded at 7 steps: the partner credit counters (undecided unbounded), one step short of a full credit cycle. 34 deliberate test bugs each fail their proof | `make formal`, `make formal-long` |
+| proofs of the ordering queue, credit counters and L1 coordination | unbounded | unbounded: L1 coordination (abc pdr), receive credit counters (k-induction, in `make formal`), ordering lists, unlink, hold and pass rules (k-induction, `make formal-long`). Bounded at 7 steps: the partner credit counters. The ordering pass rules also hold to 12 steps (abc bmc3, `make formal-long`). 84 deliberate test bugs each fail their proof | `make formal`, `make formal-long` |
 | mutants, each against the test in its row | every one killed, at most two waived | 70 rows: 67 killed, 1 proved equivalent, 2 waived | `make mutants` |
 | synthesized netlist from unknown state, through reset and a short traffic test | passes | passes (netlist of the RTL before the take-time routing) | `make gate` |
 
@@ -188,7 +188,7 @@ Outside continuous integration:
 | Target | What it does |
 | --- | --- |
 | `make coverage` | the whole regression with Verilator line, branch and covergroup coverage, merged and checked against the exclusion list, and the count of every cover window |
-| `make formal-long` | the unbounded proofs of the ordering queue by k-induction (`prove_fifo` 337 s, `prove_unlink` 311 s, `prove_hold` 1,328 s; `prove_pass` undecided) |
+| `make formal-long` | the unbounded proofs of the ordering queue by k-induction (`prove_fifo` 203 s, `prove_unlink` 217 s, `prove_hold` 1,303 s, `prove_pass` 6 s) and the pass rules to 12 steps (`pass_deep`, 1,840 s) |
 | `make model` | the Murphi models with rumur (`apt-get install rumur`) |
 | `make synth` | synthesis and timing of the default build with OpenROAD-flow-scripts (`FLOW_HOME`) |
 | `make pnr` | place and route of the default build's units one at a time (`PNR_UNITS`), and a table of their slack, size and router DRC |
@@ -225,14 +225,8 @@ Outside continuous integration:
   specification allows.
 * `reset_core_phase` lowers the core reset on a rising edge, because the
   coverage monitor notices a power-on reset only at the next falling edge.
-* Proofs: `order-pass` (the passing rules of the ordering queue) is
-  undecided without a bound. Its induction step ran 25 minutes with every
-  invariant asserted and 22 minutes in its final form without a result, so
-  `make formal-long` fails on it, and in `make formal` it stays bounded at
-  6 steps, short of the 12 steps that fill every entry of both sources,
-  unlink one and drain them (a seventh step of `order-hold` took 212 s).
-  `credit-partner` is bounded at 7 steps (54 s in `make formal`) after
-  three attempts at k-induction and one with abc pdr. The third, on a
+* Proofs: `credit-partner` is bounded at 7 steps (54 s in `make formal`)
+  after three attempts at k-induction and one with abc pdr. The third, on a
   rebuilt shadow, proved six of nine groups of assertions but not the link
   to the RTL, the data sum and the data bound, which equate the unit's
   12-bit counters with sums of the shadow counts. A full credit cycle
@@ -241,11 +235,15 @@ Outside continuous integration:
   12 minutes with abc bmc3 nor within 20 minutes with yices. No bounded run
   reaches the wrap of a credit field. Three credit invariants read only the
   harness's shadow, so their test bugs change the harness, not the RTL.
+  `prove_pass` takes the stamp invariants that `prove_hold` proves as
+  assumptions, so it shows the passing rules only together with
+  `prove_hold`. The ordering proofs in `make formal` stay bounded at 6
+  steps, and the 12 steps of `pass_deep` (1,840 s) drain both sources after
+  an unlink but not after a relink into a full source, which needs 14.
   Every invariant of the unbounded tasks has a deliberate test bug, but no
   bounded task reaches an epoch of the posted stamps (step 9 at the
   earliest), so the test bugs of the two aging bounds age entries without
-  one (Verification, Deliberate test bugs).
-  `make formal-long` has not been
+  one (Verification, Deliberate test bugs). `make formal-long` has not been
   run end to end (its tasks were run one at a time). The proofs leave out
   more than two sources, an IDO table of more than one row,
   `tls_credit_track`, the PME_TO_Ack collection and the routing time before
