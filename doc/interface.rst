@@ -913,14 +913,14 @@ A port reset has these effects:
   port have been queued adds none of its own. Every later reset adds its own,
   even while the earlier effects still wait at port 0, because the port may
   have set wires or begun to owe since.
-* ``fc_init_ready`` stays low until the reset has ended, every TLP the port
-  received before it has left the switch, every TLP another port took for it
-  before the reset has been dropped or answered, every non-posted request
-  dropped from its queue has been answered or discarded, and the effects
-  above have been applied. A TLP taken for it can wait ahead of the buffer of
-  its own port for room (Flow control), so this can wait for stalled links at
-  other ports, with no bound. The port's credits then start from their
-  advertised values.
+* ``fc_init_ready`` falls in the cycle the reset condition appears and stays
+  low until the reset has ended, every TLP the port received before it has
+  left the switch, every TLP another port took for it before the reset has
+  been dropped or answered, every non-posted request dropped from its queue
+  has been answered or discarded, and the effects above have been applied. A
+  TLP taken for it can wait ahead of the buffer of its own port for room
+  (Flow control), so this can wait for stalled links at other ports, with no
+  bound. The port's credits then start from their advertised values.
 
 A port reset starts with a drain of 8 cycles from the appearance of its
 condition. The drain lasts longer while a TLP the port has received

@@ -765,6 +765,15 @@ down or hot reset resets the whole switch through the core reset.
 cycle a power request is raised until it is refused or the link is back in
 L0. A port reset clears the egress lock of that port.
 
+``queued_i[e]``, which wakes port e and keeps it out of L0s and L1, is high
+while its queues hold an entry and also while a word 0 routed to it waits in
+any ingress output register for a buffer entry. A TLP can wait there for as
+long as the links ahead of it stall, and the exit bound counts from its
+routing. The switch shows ``fc_init_ready`` of a port only while the port is
+open, so it falls in the cycle a reset condition appears, together with
+``rx_ready`` and ``fc_out_valid``, and not at the end of the drain when the
+source buffer closes.
+
 ``tls_pm_ack`` collects the PME_TO_Ack answers. It keeps one owes bit per
 downstream port and a pending flag:
 

@@ -122,8 +122,9 @@ module tls_switch
   logic        [NUM_PORTS-1:0]              tx_mark;
   logic        [NUM_PORTS-1:0]              tx_mark_sent;
 
-  // A port takes no receive beat and offers no credit value before it can advertise credits,
-  // which also keeps it closed after a port reset until its old entries have left.
+  // A port takes no receive beat, offers no credit value and shows no fc_init_ready before it
+  // can advertise credits, which also keeps it closed after a port reset until its old entries
+  // have left. The egress drain closes it in the cycle a reset condition appears.
   logic        [NUM_PORTS-1:0]              edge_open;
   logic        [NUM_PORTS-1:0]              edge_credited;
 
@@ -188,7 +189,7 @@ module tls_switch
     up_rsp_o.fc_out_type = fc_out_type[0];
     up_rsp_o.fc_out_hdr = fc_out_hdr[0];
     up_rsp_o.fc_out_data = fc_out_data[0];
-    up_rsp_o.fc_init_ready = fc_init_ready[0];
+    up_rsp_o.fc_init_ready = edge_credited[0];
     up_rsp_o.pm_req = pm_req[0];
     up_rsp_o.pm_exit = pm_exit[0];
     up_rsp_o.hot_reset_out = 1'b0;
@@ -279,7 +280,7 @@ module tls_switch
       dn_rsp_o[d].fc_out_type = fc_out_type[P];
       dn_rsp_o[d].fc_out_hdr = fc_out_hdr[P];
       dn_rsp_o[d].fc_out_data = fc_out_data[P];
-      dn_rsp_o[d].fc_init_ready = fc_init_ready[P];
+      dn_rsp_o[d].fc_init_ready = edge_credited[P];
       dn_rsp_o[d].pm_req = pm_req[P];
       dn_rsp_o[d].pm_exit = pm_exit[P];
       dn_rsp_o[d].hot_reset_out = hot_reset_out[P] || up_req_i.hot_reset;
@@ -357,6 +358,8 @@ module tls_switch
   tls_desc_t [NUM_PORTS-1:0] ing_desc;
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0] ing_routed;  // [source][egress]
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0] src_routed;  // [source][egress], width converter included
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] ing_waiting;  // [source][egress], routed word 0 at its buffer
+  logic [NUM_PORTS-1:0] routed_wake;
   /* verilator lint_off UNUSEDSIGNAL */  // only the upstream ingress issues configuration requests
   logic [NUM_PORTS-1:0] port_cfg_req_valid;
   tls_cfg_req_t [NUM_PORTS-1:0] port_cfg_req;
@@ -422,6 +425,7 @@ module tls_switch
 
     // A reset of the source port clears its own width converter, so its own bit is not held.
     assign src_routed[p]  = ing_routed[p] | (upsize_held[p] & ~(NUM_PORTS'(1) << p));
+    assign ing_waiting[p] = (ing_valid[p] && ing_word[p].sop) ? ing_desc[p].egress_mask[NUM_PORTS-1:0] : '0;
 
     for (genvar e = 0; e < NUM_PORTS; e++) begin : g_rel
       assign rel_to_port[e] = rel_valid[e] && (rel[e].src == tls_port_t'(p));
@@ -679,6 +683,15 @@ module tls_switch
 
   assign turn_off_valid = link_valid[0] && link[0].info.turn_off;
 
+  // A TLP counts as work for its egresses from its routing, also while it waits at its buffer
+  // for an entry, so the exit bound runs from there.
+  always_comb begin
+    routed_wake = '0;
+    for (int s = 0; s < NUM_PORTS; s++) begin
+      routed_wake = routed_wake | ing_waiting[s];
+    end
+  end
+
   // A copy linked to a port whose egress still drains a reset is dropped unsent, so that port
   // owes nothing for it. Routing may have seen the port open long before the link.
   assign turn_off_mask  = link[0].egress_mask[NUM_PORTS-1:1] & port_open[NUM_PORTS-1:1];
@@ -705,7 +718,7 @@ module tls_switch
       .rx_complete_i   (rx_complete),
       .buf_holds_i     (buf_holds),
       .fc_pending_i    (fc_pending),
-      .queued_i        (queued),
+      .queued_i        (queued | routed_wake),
       .eg_busy_i       (eg_busy),
       .eg_wake_i       (eg_wake),
       .turn_off_valid_i(turn_off_valid),
