@@ -396,6 +396,16 @@ open ports and adjust its counts. The specification now says so. The review
 also asked the notes to say that a port reset clears the counts of its own
 ingress, which they now do.
 
+The tests written for rows 2 and 6 then failed, and the RTL changed with
+them. A TLP routed to a sleeping port that waited at its buffer for an entry
+did not wake the port until it was linked, past the exit bound counted from
+its routing, so the switch now counts a routed word 0 at a buffer input as
+work for its egresses. ``fc_init_ready`` followed the source buffer, which
+closes only at the end of the drain, so after a link drop shorter than the
+drain the new link found it still high. The switch now shows it only while
+the port is open, so it falls with the reset condition, as the
+specification now states.
+
 ==  ==========================================================  ========  ====================================================  ==========================
 #   Failing case                                                Severity  Fix                                                   Covered by
 ==  ==========================================================  ========  ====================================================  ==========================
@@ -404,8 +414,11 @@ ingress, which they now do.
     the upsizer output register. Port 2's link bounces, its               the word, and the switch adds the open ports of a     upsizer record, so no
     drain sees no count and ends, and B is later routed to                word 0 in that register to ``routed_o``, so the       test fails without that
     the new device                                                        drain lasts until B is linked and dropped             record
-2   Port 0 holds B for port 3 ahead of routing while links      minor     specification: the exit bound counts from routing     none yet
-    stall, so port 3 stays in L1 past the exit bound                      for a TLP that waits ahead of it
+2   Port 0 holds B for port 3 ahead of routing while links      minor     specification: the exit bound counts from routing     review_exit_routed, which
+    stall, so port 3 stays in L1 past the exit bound                      for a TLP that waits ahead of it                      found that the port woke
+                                                                                                                                only at the link of the
+                                                                                                                                TLP; it now wakes from the
+                                                                                                                                routing
 3   A write for port 2 waits in stage 1 of port 1 for buffer    minor     specification: a TLP that waits ahead of routing for  review_window_wait (eight
     room while port 0 empties bridge 2's window, and the                  buffer room can see either value of a configuration   downstream ports)
     write is decoded with the new window                                  write
@@ -413,13 +426,14 @@ ingress, which they now do.
     for port 2 a cycle later. M is taken while port 2 is                  condition appeared sees the port live and is dropped
     open and is dropped by the drain unlogged, where the rule             with the queue, unlogged, with a UR completion for a
     for later TLPs from port 0 said ended at ingress                      non-posted request
-5   Port 0 holds M for port 2 ahead of routing while links      minor     specification: ``fc_init_ready`` also waits for       none yet
+5   Port 0 holds M for port 2 ahead of routing while links      minor     specification: ``fc_init_ready`` also waits for       review_init_wait
     stall, and port 2's ``fc_init_ready`` stays low after its             every TLP another port took for it before the reset,
     link bounces for a reason the specification did not list              which can wait for stalled links
-6   "Open" was not defined. Sampling ``port_live`` alone would  minor     notes: a port is open while ``port_live_o`` is high   none yet
-    count a TLP taken while the drain still runs after the                and ``eg_closed_o`` is low, and the ingress and
-    port comes back, and steady traffic would keep the drain              upsizers read only ``port_open``, as the RTL did
-    on
+6   "Open" was not defined. Sampling ``port_live`` alone would  minor     notes: a port is open while ``port_live_o`` is high   review_open_drain, which
+    count a TLP taken while the drain still runs after the                and ``eg_closed_o`` is low, and the ingress and       found fc_init_ready
+    port comes back, and steady traffic would keep the drain              upsizers read only ``port_open``, as the RTL did      falling only at the end of
+    on                                                                                                                          the drain; it now falls
+                                                                                                                                with the condition
 7   Back-to-back configuration reads of the switch at port 0    minor     specification: the Flow control rules name the wait   review_cfg_fence
     fill the skid behind the fence, so ``rx_ready`` is low at             behind a configuration request at port 0
     a first beat while the buffer has room
