@@ -200,13 +200,25 @@ Outside continuous integration:
   links that hold `tx_ready` low, can hold more than the four spare entries
   of a port. Receive then waits for those links to move, and so can the
   drain of another port whose TLP waits behind them, with its
-  `fc_init_ready` (interface specification, Resets).
+  `fc_init_ready` (interface specification, Resets). The wait ends when the
+  stalled data link layers take their next beat, so it is a stall that
+  lasts as long as theirs and not a lock of the switch's own making.
 * Take-time routing review (design review): `reset_held_upsize` passes
   with and without the width converter's record of the open ports, so no
-  test fails without that record (row 1). Rows 2, 5 and 6 were settled in
-  the specification or the notes, and no test checks them. Rows 3, 4 and 7
-  are checked by `review_window_wait` (eight downstream ports only),
-  `review_sbr_take` and `review_cfg_fence`.
+  test fails without that record (row 1). `review_window_wait`,
+  `review_exit_routed` and `review_init_wait` reach their case only with
+  eight downstream ports.
+* Design review rows that no test reaches, or reaches only in part, apart
+  from those listed below: IDO completions keyed by completer ID (random
+  runs only, second reading, row 1), a full buffer refilled as its credits
+  return (revised buffer, row 8), 64-byte completions at a 1 us round trip
+  (revised buffer, row 10) and the egress that had chosen a TLP before its
+  unlink (unlink, rows 4 and 6). The bounds
+  of `review_read_stream` (three later TLPs) and `review_reset_rx` (64
+  cycles) are the tests' own, because the specification gives none.
+* Two errors of one TLP in one cycle (a poisoned request that is also UR)
+  have no test, so the first error pointer and the merged message are not
+  checked for them.
 * An INTx change reaches the message unit two cycles after egress 0 has
   consumed the downstream message, so a change consumed in the two cycles
   before a grant counts as coming after it.
@@ -276,8 +288,15 @@ Outside continuous integration:
   ones (STA-1111), which may leave those arcs untimed at BC.
 * Mutants m03 and m13 survive and are waived as equivalent, and m15
   survives and is proved equivalent at the ports its handshakes qualify
-  (reasons and proof in `dv/mutants`). The mutant table has no row in the
-  RTL added this round (the take-time routing and the cover windows).
+  (reasons and proof in `dv/mutants`). That proof is a SymbiYosys miter
+  from reset, not eqy or mcy as the requirements name, because eqy compares
+  matched state without a reset state and cannot close a changed reset
+  value. No mutant row falls in the RTL of the take-time routing, the
+  cover windows or the wake and `fc_init_ready` changes, because no draw
+  was made after them.
+* `make coverage` runs outside continuous integration (about 40 minutes
+  with three jobs), although the requirements place coverage in it, to keep
+  continuous integration near half an hour.
 * Continuous integration aims at half an hour on 8 cores. The last
   `.ci/run` on a fresh clone with an empty home folder passed in 4297 s (72
   minutes), while a coverage run, a synthesis run and a layout shared the
