@@ -8,6 +8,8 @@ from pathlib import Path
 SLACK = re.compile(r"^\s*(-?\d+(?:\.\d+)?)\s+slack \((?:MET|VIOLATED)\)\s*$")
 POINT = re.compile(r"^(Startpoint|Endpoint): (\S+)")
 CORNER = re.compile(r"^Corner: (\S+)")
+ROUTE_DONE = "[INFO DRT-0198] Complete detail routing."
+AREA = re.compile(r"^Design area \S+ um\^2 \S+% utilization\.$")
 
 
 CHECKS = ("setup_wc", "hold_wc", "setup_bc", "hold_bc")
@@ -58,6 +60,29 @@ def worst_path(path, corner):
     return min(paths)
 
 
+def routed(path):
+    """Whether the detailed route log shows every net routed.
+
+    The flow stops with "Design has unrouted nets" when its own check finds one, and reports the
+    design area only after that check has passed, so a log whose detailed route completed and
+    that then reports the area and writes 5_2_route.odb has every net routed.
+    """
+    if not path.is_file():
+        raise ReportError(f"no {path}")
+    lines = path.read_text(errors="replace").splitlines()
+    if any("unrouted nets" in line for line in lines):
+        return False
+    done = [index for index, line in enumerate(lines) if line.strip() == ROUTE_DONE]
+    if not done:
+        raise ReportError(f"{path} does not show detailed routing complete")
+    after = lines[done[-1]:]
+    area = [index for index, line in enumerate(after) if AREA.match(line.strip())]
+    if not area or not any(line.startswith("write_db ") and line.rstrip().endswith("/5_2_route.odb")
+                           for line in after[area[-1]:]):
+        raise ReportError(f"{path} does not show the check of unrouted nets passed")
+    return True
+
+
 def unit_row(folder):
     logs = list(folder.glob("logs/asap7/*/base"))
     reports = list(folder.glob("reports/asap7/*/base"))
@@ -73,6 +98,7 @@ def unit_row(folder):
         ],
     )
     (drc,) = metrics(logs / "5_2_route.json", ["detailedroute__route__drc_errors"])
+    every_net = routed(logs / "5_2_route.log")
     slacks = {
         check: worst_path(reports / f"6_{check}.rpt", check.split("_")[1].upper())
         for check in CHECKS
@@ -84,6 +110,7 @@ def unit_row(folder):
         "area": float(area),
         "util": 100.0 * float(util),
         "drc": int(drc),
+        "routed": every_net,
     }
 
 
@@ -94,7 +121,7 @@ def main():
     args = parser.parse_args()
 
     header = f"{'unit':<22} {'setup WC ps':>11} {'hold WC ps':>10} {'setup BC ps':>11} " \
-        f"{'hold BC ps':>10} {'cells':>8} {'area um2':>10} {'util %':>6} {'DRC':>5}  result"
+        f"{'hold BC ps':>10} {'cells':>8} {'area um2':>10} {'util %':>6} {'DRC':>5} {'routed':>6}  result"
     print(header)
     print("-" * len(header))
     failed = False
@@ -106,11 +133,11 @@ def main():
             failed = True
             continue
         slacks = [row["slacks"][check][0] for check in CHECKS]
-        good = min(slacks) >= 0 and row["drc"] == 0
+        good = min(slacks) >= 0 and row["drc"] == 0 and row["routed"]
         failed |= not good
         print(f"{row['unit']:<22} {slacks[0]:>11.1f} {slacks[1]:>10.1f} {slacks[2]:>11.1f} "
               f"{slacks[3]:>10.1f} {row['cells']:>8} {row['area']:>10.1f} {row['util']:>6.1f} "
-              f"{row['drc']:>5}  {'pass' if good else 'FAIL'}")
+              f"{row['drc']:>5} {'yes' if row['routed'] else 'NO':>6}  {'pass' if good else 'FAIL'}")
         if args.paths:
             print(f"  folder: {folder}")
             for check in CHECKS:
