@@ -347,6 +347,9 @@ def main():
         fail(f"coverage points of unexpected kinds: {', '.join(sorted(other_pages))}")
     if not line_count or not bins:
         fail("no RTL line or no covergroup bin in the merged data")
+    absent = sorted(set(AREAS) - {name.split(".")[0] for name in bins})
+    if absent:
+        fail(f"covergroups missing from the merged data: {', '.join(absent)}")
     print(f"coverage: {len(files)} runs merged into {merged}")
     window_problems = window_report(windows, covers, run_files)
 
