@@ -23,6 +23,8 @@ BUILDS = {
     "n4_mps512": (4, 512),
 }
 
+REGRESSION_LIST = "dv/tests/cases/regression.list"
+
 # The model's fast-path C++ is compiled at -O1 instead of Verilator's -Os. It compiles in about
 # two thirds of the time and the tests run as fast.
 CXX_OPT = "OPT_FAST=-O1"
@@ -106,6 +108,12 @@ def read_list(path):
             if len(fields) != 4 or fields[3] not in BUILDS:
                 sys.exit(f"{path}:{number}: cannot parse '{line.rstrip()}'")
             runs.append((fields[0], fields[1], int(fields[2], 0), fields[3]))
+    if not runs:
+        sys.exit(f"{path}: no runs")
+    keys = [(test, seed_name, build_name) for test, seed_name, _seed, build_name in runs]
+    twice = sorted({" ".join(key) for key in keys if keys.count(key) > 1})
+    if twice:
+        sys.exit(f"{path}: listed twice: {', '.join(twice)}")
     return runs
 
 
@@ -214,7 +222,7 @@ def run(binary, test, seed_name, seed, build_name, out_dir, timeout, slots, cove
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--list", default="dv/tests/cases/regression.list")
+    parser.add_argument("--list", default=REGRESSION_LIST)
     parser.add_argument("--known", default="dv/tests/cases/known_failures.list")
     parser.add_argument("--out", default="build/regress")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2,
@@ -227,6 +235,14 @@ def main():
 
     runs = read_list(args.list)
     known = read_known(args.known)
+
+    # Every known failure names a run of this list or of the regression list, so the list stays exact
+    everything = runs if os.path.samefile(args.list, REGRESSION_LIST) else runs + read_list(REGRESSION_LIST)
+    listed = {(test, seed_name, build_name) for test, seed_name, _seed, build_name in everything}
+    stale = sorted(" ".join(key) for key in known if key not in listed)
+    if stale:
+        sys.exit(f"{args.known}: known failures that name no run of {args.list} or {REGRESSION_LIST}: "
+                 f"{', '.join(stale)}")
     os.makedirs(args.out, exist_ok=True)
     names = sorted({entry[3] for entry in runs}, key=lambda name: -sum(entry[3] == name for entry in runs))
     slots = JobSlots(args.jobs)
@@ -234,6 +250,7 @@ def main():
     # Every build and run waits for a slot in its own thread, and a build's runs are queued as
     # soon as it is done.
     failed = []
+    passing_known = []
     workers = len(names) + len(runs)
     with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
         builds = {pool.submit(build, name, args.out, slots, args.cache, args.coverage): name for name in names}
@@ -248,7 +265,8 @@ def main():
             key = futures[future]
             passed, code, seconds, log = future.result()
             if passed and key in known:
-                verdict = "PASS (listed as a known failure)"
+                verdict = "PASS, but listed as a known failure"
+                passing_known.append(" ".join(key))
             elif passed:
                 verdict = "PASS"
             elif key in known:
@@ -259,7 +277,9 @@ def main():
             print(f"{key[2]:10} {key[0]:28} {key[1]:16} {seconds:6.1f}s {verdict}", flush=True)
 
     print(f"{len(runs)} runs, {len(failed)} unexpected failures")
-    return 1 if failed else 0
+    if passing_known:
+        print(f"known failures that passed, to be taken off {args.known}: {', '.join(passing_known)}")
+    return 1 if failed or passing_known else 0
 
 
 if __name__ == "__main__":
