@@ -23,7 +23,7 @@ ifeq ($(filter model synth gate pnr,$(MAKECMDGOALS)),)
 MAKEFLAGS += --jobs=$(JOBS) --output-sync=target
 endif
 
-.PHONY: all lint test elab model unit regress cocotb mutants coverage synth gate pnr clean
+.PHONY: all lint test elab model unit regress cocotb mutants coverage synth synth-check gate pnr clean
 
 all: lint elab test
 
@@ -34,7 +34,7 @@ lint-%:
 	$(VERILATOR) --lint-only -Wall rtl/lint/waivers.vlt -Irtl -Irtl/lib \
 	  +define+TLS_NUM_DSP=$(call dsp_of,$*) +define+TLS_MPS=$(call mps_of,$*) \
 	  -f rtl/tls.f --top-module tls_switch
-	$(SLANG) -q -D TLS_NUM_DSP=$(call dsp_of,$*) -D TLS_MPS=$(call mps_of,$*) \
+	$(SLANG) -q -Werror -D TLS_NUM_DSP=$(call dsp_of,$*) -D TLS_MPS=$(call mps_of,$*) \
 	  -f rtl/tls.f --top tls_switch
 
 # ELABORATION
@@ -161,18 +161,29 @@ synth:
 	  TLS_NETLIST=$(SYNTH_RESULTS)/1_2_yosys.v TLS_SDC=$(abspath syn/constraint.sdc) \
 	  TLS_REPORT_DIR=$(SYNTH_TIMING) $(STA) -no_init -no_splash -exit $(abspath syn/sta.tcl) \
 	  > $(SYNTH_TIMING)/sta.log 2>&1 || (tail -30 $(SYNTH_TIMING)/sta.log; exit 1)
+	@$(MAKE) --no-print-directory synth-check
+
+# Setup at the slow corner must show no negative slack on any path. Hold at the fast corner is
+# timed before hold repair, which comes with placement, so it is reported and does not fail.
+synth-check:
+	@test -f $(SYNTH_TIMING)/summary.txt || (echo "synth: no $(SYNTH_TIMING)/summary.txt"; exit 1)
 	@! grep -E "^(Error|\[ERROR)" $(SYNTH_TIMING)/sta.log || (echo "synth: OpenSTA reported errors"; exit 1)
+	@! test -s $(SYNTH_TIMING)/check_setup.txt || \
+	  (head -20 $(SYNTH_TIMING)/check_setup.txt; echo "synth: OpenSTA found untimed or unclocked paths"; exit 1)
 	@cells=$$(sed -nE 's/^ +([0-9]+) +[0-9.E+]+ +cells$$/\1/p' $(SYNTH_REPORTS)/synth_stat.txt | tail -1); \
 	  macros=$$(grep -cE '^ *(fakeram|fakeregfile)[0-9a-z_]+ ' $(SYNTH_RESULTS)/1_2_yosys.v); \
 	  setup=$$(sed -nE 's/^worst_setup_slack_wc (-?[0-9]+\.[0-9])$$/\1/p' $(SYNTH_TIMING)/summary.txt); \
+	  tns=$$(sed -nE 's/^total_negative_setup_slack_wc (-?[0-9]+\.[0-9])$$/\1/p' $(SYNTH_TIMING)/summary.txt); \
 	  hold=$$(sed -nE 's/^worst_hold_slack_bc (-?[0-9]+\.[0-9])$$/\1/p' $(SYNTH_TIMING)/summary.txt); \
-	  test -n "$$cells" || (echo "synth: no cell count in synth_stat.txt"; exit 1); \
-	  test "$$macros" -gt 0 || (echo "synth: no macro in the netlist"; exit 1); \
-	  test -n "$$setup" -a -n "$$hold" || (echo "synth: cannot parse $(SYNTH_TIMING)/summary.txt"; exit 1); \
-	  test -s $(SYNTH_TIMING)/setup_paths_wc.tsv || (echo "synth: no path table"; exit 1); \
+	  test -n "$$cells" || { echo "synth: no cell count in synth_stat.txt"; exit 1; }; \
+	  test "$$macros" -gt 0 || { echo "synth: no macro in the netlist"; exit 1; }; \
+	  test -n "$$setup" -a -n "$$tns" -a -n "$$hold" || { echo "synth: cannot parse $(SYNTH_TIMING)/summary.txt"; exit 1; }; \
+	  test -f $(SYNTH_TIMING)/setup_paths_wc.tsv && test "$$(grep -c . $(SYNTH_TIMING)/setup_paths_wc.tsv)" -gt 1 || { echo "synth: no path table"; exit 1; }; \
 	  echo "synth: $$cells cells, $$macros macros"; \
-	  echo "synth: worst setup slack $$setup ps at WC, worst hold slack $$hold ps at BC, clock 1875 ps"; \
-	  echo "synth: worst paths in $(SYNTH_TIMING)/setup_paths_wc.tsv"
+	  echo "synth: worst setup slack $$setup ps at WC (total $$tns ps), clock 1875 ps"; \
+	  echo "synth: worst hold slack $$hold ps at BC, before hold repair"; \
+	  echo "synth: worst paths in $(SYNTH_TIMING)/setup_paths_wc.tsv"; \
+	  case "$$setup$$tns" in *-*) echo "synth: negative setup slack at WC"; exit 1;; esac
 
 # GATE-LEVEL RUN, outside CI
 # The netlist of make synth in Icarus, every register unknown at the start: reset, then a
