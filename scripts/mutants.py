@@ -10,9 +10,11 @@ import subprocess
 import sys
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
-from regress import JobSlots, execute, unit_command, verilate_and_compile, verilator_command  # noqa: E402
+from regress import (BUILDS, JobSlots, execute, read_list, unit_command,  # noqa: E402
+                     verilate_and_compile, verilator_command)
 
 TABLE = "dv/mutants/mutants.tsv"
+SEED_LIST = "dv/tests/cases/regression.list"
 WAIVERS = "dv/mutants/waivers.tsv"
 PROOFS = "dv/mutants/proofs"
 FIELDS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test"]
@@ -122,8 +124,8 @@ def draw(args):
     write_table(rows)
 
 
-def read_table():
-    with open(TABLE) as handle:
+def read_table(path=TABLE):
+    with open(path) as handle:
         return list(csv.DictReader(handle, delimiter="\t"))
 
 
@@ -160,28 +162,109 @@ def apply(row, root):
     return index + 1
 
 
-def build_and_run(row, root, log_stem, args, slots, rank):
-    """Return killed, survived, no build or timeout for one applied mutant."""
-    kind, _, rest = row["test"].partition(":")
-    out = os.path.join(root, "build")
-    if kind == "unit":
-        top = f"tb_{rest}"
-        verilate = unit_command(rest, out)
-        plusargs = []
-    elif kind == "top":
-        test, seed, build_name = rest.split(":")
-        top = "tb_tls_switch"
-        verilate = verilator_command(build_name, out)
-        plusargs = [f"+test={test}", f"+seed={seed}", f"+verilator+seed+{seed}"]
-    else:
-        sys.exit(f"{row['id']}: cannot parse test '{row['test']}'")
-    if not verilate_and_compile(verilate, top, root, out, f"{log_stem}.build.log", slots, args.cache, rank):
-        return "no build"
-    passed, code, _ = execute([os.path.join(out, f"V{top}"), "+verilator+rand+reset+2"] + plusargs,
-                              f"{log_stem}.test.log", args.timeout, slots, cwd=root, rank=rank)
+def seed_numbers():
+    """Seed number of every seed name in the regression list."""
+    numbers = {}
+    for _test, name, seed, _build in read_list(SEED_LIST):
+        if numbers.setdefault(name, seed) != seed:
+            sys.exit(f"{SEED_LIST}: seed name {name} stands for both {numbers[name]} and {seed}")
+    return numbers
+
+
+def parse_test(text, seeds):
+    """('unit', name) or ('top', test, seed name, seed, build) of a row's test column."""
+    fields = text.split(":")
+    if len(fields) == 2 and fields[0] == "unit" and os.path.isfile(f"dv/unit/{fields[1]}/tb_{fields[1]}.sv"):
+        return ("unit", fields[1])
+    if len(fields) == 4 and fields[0] == "top" and fields[2] in seeds and fields[3] in BUILDS:
+        return ("top", fields[1], fields[2], seeds[fields[2]], fields[3])
+    sys.exit(f"cannot parse test '{text}': need unit:NAME of dv/unit, or top:TEST:SEED-NAME:BUILD "
+             f"with a seed name of {SEED_LIST}")
+
+
+def test_command(test, out):
+    """Verilator command, top module and simulation arguments of a parsed test."""
+    if test[0] == "unit":
+        return unit_command(test[1], out), f"tb_{test[1]}", []
+    _, name, _seed_name, seed, build_name = test
+    return (verilator_command(build_name, out), "tb_tls_switch",
+            [f"+test={name}", f"+seed={seed}", f"+verilator+seed+{seed}"])
+
+
+# A check's failure as Verilator prints a $fatal, $error or failed assertion: simulation time,
+# source line, scope, message. The cycle watchdogs are $fatal calls of this form too.
+FAILURE = re.compile(r"^\[[^\]]+\] %(Fatal|Error): (\S+:\d+): Assertion failed in \S+: (.*)$")
+# $fatal calls of the top-level testbench that stop it before any check could fail
+NOT_CHECKS = {"no test named ": "unknown test", "build: testbench and design disagree": "build mismatch"}
+
+
+def judge(test, log, code):
+    """Verdict of one run from its exit and log: passed, killed, or why neither."""
     if code == "timeout":
-        return "timeout"
-    return "survived" if passed else "killed"
+        return "timeout", ""
+    if not os.path.isfile(log):
+        return "no log", ""
+    with open(log, errors="replace") as handle:
+        lines = [line.strip() for line in handle if line.strip()]
+    if isinstance(code, int) and code < 0:
+        return "crash", f"signal {-code}"
+    if code == 0 and "TEST PASSED" in lines and not any(line.startswith(("%Error", "%Fatal")) for line in lines):
+        return "passed", ""
+    if test[0] == "top":
+        # The testbench names its test and seed before reset, and stops on an unknown name after it
+        header = f"test {test[1]} seed {test[3]} build "
+        if not any(line.startswith(header) for line in lines):
+            return "not started", lines[-1][:120] if lines else "empty log"
+    errors = [line for line in lines if re.match(r"^(\[[^\]]+\] )?%(Error|Fatal)", line)]
+    if not errors:
+        return "no check failed", f"exit {code}, {lines[-1][:120] if lines else 'empty log'}"
+    match = FAILURE.match(errors[0])
+    if not match:
+        return "no check failed", errors[0][:160]
+    for prefix, verdict in NOT_CHECKS.items():
+        if match.group(3).startswith(prefix):
+            return verdict, match.group(3)[:120]
+    if code == 0:
+        return "no check failed", f"exit 0 after {errors[0][:120]}"
+    return "killed", f"{match.group(2)} {match.group(3)[:120]}"
+
+
+def build_model(test, root, log_stem, args, slots, rank):
+    """Testbench binary of a parsed test on the tree at root, or None and the build log."""
+    out = os.path.join(root, "build")
+    verilate, top, _ = test_command(test, out)
+    log = f"{log_stem}.build.log"
+    binary = os.path.join(out, f"V{top}")
+    if not verilate_and_compile(verilate, top, root, out, log, slots, args.cache, rank) or \
+            not os.path.isfile(binary):
+        return None, log
+    return binary, log
+
+
+def run_test(test, binary, root, log, args, slots, rank):
+    """Verdict and detail of one run of a built testbench."""
+    _, _, plusargs = test_command(test, os.path.join(root, "build"))
+    _, code, _ = execute([binary, "+verilator+rand+reset+2"] + plusargs, log, args.timeout, slots, cwd=root,
+                         rank=rank)
+    return judge(test, log, code)
+
+
+def baseline(model, tests, args, slots):
+    """Each test of one testbench model on the unmutated tree. A kill means something only where it passes."""
+    stem = os.path.join(args.out, "baseline", "_".join(model))
+    root = stem + ".tree"
+    shutil.rmtree(root, ignore_errors=True)
+    shutil.copytree(".", root, ignore=shutil.ignore_patterns("build", ".git"))
+    binary, log = build_model(tests[0][1], root, stem, args, slots, (False, -1))
+    results = {}
+    for text, test in tests:
+        if binary is None:
+            results[text] = ("no build", log)
+        else:
+            test_log = "{}.{}.test.log".format(stem, re.sub(r"\W+", "_", text))
+            results[text] = run_test(test, binary, root, test_log, args, slots, (False, -1))
+    shutil.rmtree(root, ignore_errors=True)
+    return results
 
 
 def prove(row, root, slots, rank):
@@ -196,7 +279,7 @@ def prove(row, root, slots, rank):
     return result.returncode == 0 and "DONE (PASS" in result.stdout
 
 
-def run_one(row, index, args, slots):
+def run_one(row, test, index, args, slots):
     root = os.path.join(args.out, row["id"])
     shutil.rmtree(root, ignore_errors=True)
     shutil.copytree(".", root, ignore=shutil.ignore_patterns("build", ".git"))
@@ -205,14 +288,22 @@ def run_one(row, index, args, slots):
     # wait behind the top-level ones, so the unit target has usually filled the compiler cache
     # with the files they leave unchanged by the time they build.
     rank = (row["test"].startswith("unit:"), index)
+    detail = ""
     if line is None:
         verdict = "line gone"
     else:
-        verdict = build_and_run(row, root, os.path.join(args.out, row["id"]), args, slots, rank)
-        if verdict == "survived" and os.path.isdir(os.path.join(PROOFS, row["id"])):
-            verdict = "survived, proved equivalent" if prove(row, root, slots, rank) else "survived, proof failed"
+        stem = os.path.join(args.out, row["id"])
+        binary, log = build_model(test, root, stem, args, slots, rank)
+        if binary is None:
+            verdict, detail = "no build", log
+        else:
+            verdict, detail = run_test(test, binary, root, f"{stem}.test.log", args, slots, rank)
+        if verdict == "passed":
+            verdict = "survived"
+            if os.path.isdir(os.path.join(PROOFS, row["id"])):
+                verdict = "proved equivalent" if prove(row, root, slots, rank) else "survived, proof failed"
     shutil.rmtree(root, ignore_errors=True)
-    return row, line, verdict
+    return row, line, verdict, detail
 
 
 def read_waivers():
@@ -232,32 +323,54 @@ def read_waivers():
 
 
 def run(args):
-    rows = [row for row in read_table() if (not args.units or row["unit"] in args.units)
+    rows = [row for row in read_table(args.table) if (not args.units or row["unit"] in args.units)
             and (not args.ids or row["id"] in args.ids)]
     if args.ids:
         rows.sort(key=lambda row: args.ids.index(row["id"]))
     if not rows:
         sys.exit("no mutant selected")
+    seeds = seed_numbers()
+    tests = {row["test"]: parse_test(row["test"], seeds) for row in rows}
     waivers = read_waivers()
-    not_killed = []
-    waived = []
-    proved = []
+    os.makedirs(os.path.join(args.out, "baseline"), exist_ok=True)
     slots = JobSlots(args.jobs)
-    # Each mutant waits for slots in its own thread, so builds, runs and proofs share one -j
-    with concurrent.futures.ThreadPoolExecutor(max_workers=len(rows)) as pool:
-        for row, line, verdict in pool.map(lambda item: run_one(item[1], item[0], args, slots), enumerate(rows)):
+
+    # Every test of the selection runs once unmutated, ahead of the mutants, and each mutant waits
+    # for slots in its own thread, so builds, runs and proofs share one -j.
+    models = {}
+    for text, test in tests.items():
+        models.setdefault(("top", test[4]) if test[0] == "top" else test, []).append((text, test))
+    with concurrent.futures.ThreadPoolExecutor(max_workers=len(rows) + len(models)) as pool:
+        base_futures = [pool.submit(baseline, model, items, args, slots) for model, items in models.items()]
+        row_futures = [pool.submit(run_one, row, tests[row["test"]], index, args, slots)
+                       for index, row in enumerate(rows)]
+        base = {}
+        for future in base_futures:
+            for text, (verdict, detail) in future.result().items():
+                base[text] = verdict
+                print(f"baseline {text:36} {'passed' if verdict == 'passed' else f'FAILED: {verdict} {detail}'}",
+                      flush=True)
+        verdicts = {"killed": [], "proved equivalent": [], "waived": [], "survived": [], "not judged": []}
+        for future in row_futures:
+            row, line, verdict, detail = future.result()
             if verdict == "survived" and row["id"] in waivers:
-                verdict = f"survived, waived: {waivers[row['id']]}"
-                waived.append(row["id"])
-            elif verdict == "survived, proved equivalent":
-                proved.append(row["id"])
-            elif verdict != "killed":
-                not_killed.append(row["id"])
-            print(f"{row['id']} {row['unit']:12} {row['file']}:{line or row['line']:<5} {verdict}", flush=True)
-    killed = len(rows) - len(not_killed) - len(waived) - len(proved)
-    print(f"{len(rows)} mutants, {killed} killed, proved equivalent: {' '.join(proved) or 'none'}, "
-          f"waived: {' '.join(waived) or 'none'}, not killed: {' '.join(not_killed) or 'none'}")
-    return 1 if not_killed else 0
+                verdict, detail = "waived", waivers[row["id"]]
+            if verdict == "killed" and base[row["test"]] != "passed":
+                verdict, detail = "baseline failed", f"{row['test']}: {base[row['test']]}"
+            group = verdict if verdict in verdicts else "not judged"
+            if verdict == "survived, proof failed":
+                group = "survived"
+            verdicts[group].append(row["id"] if group != "not judged" else f"{row['id']} ({verdict})")
+            print(f"{row['id']} {row['unit']:12} {row['file']}:{line or row['line']:<5} {verdict:18} {detail}",
+                  flush=True)
+    bad_base = sorted(text for text, verdict in base.items() if verdict != "passed")
+    print(f"{len(rows)} mutants, {len(verdicts['killed'])} killed, "
+          f"proved equivalent: {' '.join(verdicts['proved equivalent']) or 'none'}, "
+          f"waived: {' '.join(verdicts['waived']) or 'none'}, "
+          f"survived: {' '.join(verdicts['survived']) or 'none'}, "
+          f"not judged: {', '.join(verdicts['not judged']) or 'none'}, "
+          f"failing baselines: {', '.join(bad_base) or 'none'}")
+    return 1 if verdicts["survived"] or verdicts["not judged"] or bad_base else 0
 
 
 def main():
@@ -272,6 +385,7 @@ def main():
     draw_cmd.add_argument("--test", type=lambda text: dict(item.split("=", 1) for item in text.split(",")),
                           default={}, help="unit=test,...")
     run_cmd = sub.add_parser("run")
+    run_cmd.add_argument("--table", default=TABLE)
     run_cmd.add_argument("--units", nargs="*")
     run_cmd.add_argument("--ids", nargs="*", help="run only these rows, in this order")
     run_cmd.add_argument("--out", default="build/mutants")
