@@ -492,6 +492,10 @@ The wake tests print the worst cycle count of each case against the bounds
 of the specification (Power management, Wake and exit).
 
 ``dv/tests/cases/regression.list`` gives the seeds and builds of every run.
+``scripts/regress.py`` fails on a list without runs or with a run listed
+twice. It also fails on an entry of ``dv/tests/cases/known_failures.list``
+that names no run of the regression list, and on a listed known failure that
+passes, so the list stays exact.
 The main tests run in the default build and with two downstream ports.
 Smoke, enumeration and random traffic also run with eight downstream ports
 and with 128-byte and 512-byte payloads. The wake tests other than
@@ -992,8 +996,27 @@ Mutants
 ``dv/mutants/mutants.tsv`` lists seventy deliberate one-line faults in the
 RTL. They are test bugs for measuring the tests and never part of the
 design. Each is applied to a copy of the tree and run against the test named
-in its row. A mutant counts as killed only when that test fails by a check or
-the cycle watchdog. A build error or a wall-clock timeout is no kill.
+in its row. A mutant counts as killed only when that test ran and failed by
+a check or the cycle watchdog. ``scripts/mutants.py`` requires all of these
+for a kill:
+
+* a non-zero exit status that is not a signal;
+* for a top-level test, the testbench's opening line with the row's test
+  name and seed;
+* as the first ``%Error`` or ``%Fatal`` line of the log, a check's report
+  with its simulation time, as Verilator prints a ``$fatal`` or ``$error``
+  of the testbench, a failed assertion of the RTL or the testbench, or a
+  cycle watchdog. The testbench's reports of an unknown test name and of a
+  build that disagrees with the design are not checks.
+
+Before any mutant is judged, every test of the selected rows runs once on
+the unmutated tree and must pass, because a kill by a test that fails
+anyway means nothing. A survivor fails the target unless it is waived or
+proved equivalent. A row that is neither killed nor survived is reported as
+not judged, with its reason, and also fails the target: a build error, a
+crash, a wall-clock timeout, an unknown test, a run that never started, a
+missing log, a failure without a check's report, or a kill whose test failed
+its unmutated run.
 
 ``scripts/mutants.py draw`` picks the lines with ``shuf`` and the random
 source ``dv/mutants/draw.seed``, and gives each line the first fault of a
@@ -1006,8 +1029,9 @@ both. Files outside the units (``tls_pkg.sv`` and ``rtl/lib``) are not
 drawn.
 
 Continuous integration runs every row. Each row names a top-level test
-(``top:test:seed:build``) or the unit testbench of the source buffer or the
-ordering queues, and where the test first named in a row let the mutant
+(``top:test:seed-name:build``, with a seed name of
+``dv/tests/cases/regression.list``) or the unit testbench of the source
+buffer or the ordering queues, and where the test first named in a row let the mutant
 survive, the row now names a test that catches it. m13 and m03 survive and
 are waived as equivalent, with their reasons in ``dv/mutants/waivers.tsv``.
 m15 survives and is proved equivalent by ``dv/mutants/proofs/m15``: a
@@ -1092,7 +1116,8 @@ every bin that cannot occur is left out by the exclusion list rather than
 in the covergroup. The script fails on a run that left no data file (a
 failing run writes none, so a known failure is merged without and still
 fails the target), on a line of the file it cannot parse, on a bin of a covergroup it cannot place,
-on an exclusion that matches nothing, on a figure below its target, and on a
+on a covergroup of the functional areas that has no bin in the data, on an
+exclusion that matches nothing, on a figure below its target, and on a
 cover window (below) that is missing from the data or never hit.
 It writes every hole and every exclusion, with its hit count, to
 ``build/coverage/holes.txt``.
@@ -1321,9 +1346,10 @@ and mutants therefore overlap, and the machine stays busy until the last
 mutant ends. Within a script the builds go first, then the longest runs,
 and a mutant's later steps go ahead of the next mutant's build. The
 generated C++ is compiled at ``-O1`` instead of Verilator's ``-Os``. A
-mutant's run is judged by the regression's own check (exit status 0,
-``TEST PASSED`` and no ``%Error`` or ``%Fatal`` line), and its build and
-test logs are kept beside the mutant folders.
+mutant's run survives by the regression's own check (exit status 0,
+``TEST PASSED`` and no ``%Error`` or ``%Fatal`` line) and is killed only by
+the rule of the mutant section. Its build and test logs are kept beside the
+mutant folders, and those of the unmutated runs in ``baseline``.
 
 Where the time goes
 ~~~~~~~~~~~~~~~~~~~

@@ -175,23 +175,26 @@ make lint elab test mutants formal
 
 This is the command continuous integration runs (`.ci/run`, which first
 installs cocotb and cocotbext-pcie with pip and ccache with apt). `make
-lint` runs Verilator `-Wall` and slang on all five builds, `make elab`
-reads the design with Yosys and fails on latches, loops, undriven or
-multiply driven nets, `make test` runs the unit testbenches, the top-level
-regression and the cocotb test, `make mutants` runs every mutant of the
-table against the test named in its row, and `make formal` runs the
-SymbiYosys proofs, their random Verilator run and their deliberate test
-bugs.
+lint` runs Verilator `-Wall` and slang on all five builds, and a slang
+warning fails it. `make elab` reads the design with Yosys and fails on
+latches, loops, undriven or multiply driven nets. `make test` runs the unit
+testbenches, the top-level regression and the cocotb test, and the
+regression also fails where a listed known failure passes or names no run.
+`make mutants` runs each test of the mutant table once unmutated, then
+every mutant against the test named in its row, and a mutant counts as
+killed only where that test fails by a check or the cycle watchdog
+(verification document, Mutants). `make formal` runs the SymbiYosys proofs,
+their random Verilator run and their deliberate test bugs.
 
 Outside continuous integration:
 
 | Target | What it does |
 | --- | --- |
-| `make coverage` | the whole regression with Verilator line, branch and covergroup coverage, merged and checked against the exclusion list, and the count of every cover window |
+| `make coverage` | the whole regression with Verilator line, branch and covergroup coverage, merged and checked against the exclusion list, and the count of every cover window; fails on a covergroup missing from the data |
 | `make formal-long` | the unbounded proofs of the ordering queue by k-induction (`prove_fifo` 337 s, `prove_unlink` 311 s, `prove_hold` 1,328 s; `prove_pass` undecided) |
 | `make model` | the Murphi models with rumur (`apt-get install rumur`) |
-| `make synth` | synthesis and timing of the default build with OpenROAD-flow-scripts (`FLOW_HOME`) |
-| `make pnr` | place and route of the default build's units one at a time (`PNR_UNITS`), and a table of their slack, size and router DRC |
+| `make synth` | synthesis and timing of the default build with OpenROAD-flow-scripts (`FLOW_HOME`); fails on a negative setup slack at the slow corner, while hold at the fast corner is before hold repair and only reported (`make synth-check` repeats this last step on the reports) |
+| `make pnr` | place and route of the default build's units one at a time (`PNR_UNITS`), and a table of their slack, size, router DRC and routing; a unit fails on a negative slack, a router DRC violation, or a route log that does not show every net routed |
 | `make gate` | the synthesized netlist from unknown state in Icarus through reset and a short traffic test (`GATE_NETLIST` names another netlist); 97 s to build and 232 s to run |
 
 ## Known issues
