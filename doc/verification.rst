@@ -1047,7 +1047,10 @@ line of its text there, so its row names the new line number.
 The forty rows of the second draw were committed before any of them ran.
 A full ``.ci/run`` on a fresh clone of the final tree then ran every row of
 the table against its test: 67 killed, m15 proved equivalent, m03 and m13
-waived, none left. Along the way:
+waived, none left. ``make mutants JOBS=3`` under the kill rule above gave
+the same result. Each of the 24 tests of the table passed unmutated, and
+each of the 67 kills was a testbench check's report or a failed assertion.
+Along the way:
 
 * first test too weak: smoke let m36 survive, enum m37, and the cut-through
   error test m55, because none of them reaches the faulty case. The rows now
@@ -1080,15 +1083,14 @@ unmutated default build, empty cache            317 s
 12 top-level runs after it, hits and misses     about 1350 s, 1.9 min a row
 ==============================================  =========================
 
-The whole ``make mutants`` target with ``--jobs 3`` was not run to its end on
-this table. The full ``.ci/run`` with the seventy rows (eight slots, while
-synthesis and two layouts shared the machine) took 4215 s from start to
-end, the mutants finishing last. From these figures, 22 unit rows and 48 top-level rows take
-about 2.3 hours in three slots of the loaded machine. Because the jobserver
-keeps every slot busy, eight slots should take about three eighths of that,
-near 55 minutes, and less on an idle machine. In continuous integration the
-``test`` target builds the unmutated models first, so the cache is seeded
-before the mutants build.
+``make mutants JOBS=3`` ran to its end on this table in 84 minutes, its 24
+unmutated runs included, while other work kept the load average of the
+shared machine between 15 and 22. Its compiler cache held part of the
+unmutated default build at the start. The full ``.ci/run`` with the seventy
+rows (eight slots, while synthesis and two layouts shared the machine) took
+4215 s from start to end, the mutants finishing last. In continuous
+integration the ``test`` target builds the unmutated models first, so the
+cache is seeded before the mutants build.
 
 Coverage
 --------
