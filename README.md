@@ -134,18 +134,20 @@ those changes have not been synthesized.
 Layout of single units of the default build (`make pnr PNR_UNITS=<unit>`,
 ASAP7, 1875 ps at both corners, port budgets as in synthesis). The switch
 as a whole, about 638,000 cells, is too large to place and route on the
-24 GB machines we use, so units are laid out one at a time. The three runs
-below finished with every net routed, and their figures come from the
-flow's reports, read by `scripts/pnr_table.py`. They were made before the
-clock tree repair hook (`syn/pnr_repair.tcl`) joined the config, and
-`tls_ingress` is of the RTL before the routing by the ports open at the
-take.
+24 GB machines we use, so units are laid out one at a time. The runs below
+finished with every net routed, and their figures come from the flow's
+reports, read by `scripts/pnr_table.py`. `tls_order` was laid out with the
+clock tree repair hook (`syn/pnr_repair.tcl`), the others before it joined
+the config. The RTL of `tls_pm`, `tls_msg` and `tls_order` is the release's
+apart from simulation-only assertions, and `tls_ingress` is of the RTL
+before the routing by the ports open at the take.
 
 | Unit | Setup WC | Hold WC | Setup BC | Hold BC | Cells | Area (um2) | Utilization | Router DRC |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `tls_pm` | +367.1 ps | +1.3 ps | +578.3 ps | +38.4 ps | 2,028 | 227.7 | 48.2% | 0 |
 | `tls_ingress` (port 0) | +455.2 ps | +17.9 ps | +620.9 ps | +36.7 ps | 13,598 | 1,736.3 | 45.7% | 0 |
 | `tls_msg` | +160.4 ps | +32.3 ps | +469.3 ps | +37.5 ps | 8,543 | 642.2 | 2.9% | 0 |
+| `tls_order` (port 1) | +230.2 ps | +81.6 ps | +531.0 ps | +30.1 ps | 37,196 | 7,594.2 | 44.8% | 0 |
 
 The other units are in the known issues.
 
