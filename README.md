@@ -7,6 +7,10 @@ at each port's data link layer: every port exchanges whole TLPs,
 flow-control credits and a link-power handshake with a DLL and LTSSM outside
 the core. Software sees N+1 PCI-to-PCI bridges.
 
+This is release 1.0. The features below work as listed. The known issues at
+the end give every target of the requirements that it misses, with its best
+figure, and every case that no test reaches.
+
 ```
                      upstream DLL (x8, 256 bit)
                                |
@@ -272,25 +276,26 @@ Outside continuous integration:
   `a_last_in_range` in `tls_xbar_sched`) fail at the first clock edge under
   random initial state in the gate testbench's RTL run while the reset is
   still low, so that run masks them for two cycles, as the regression does.
-* Layout: only `tls_pm`, `tls_ingress` (port 0) and `tls_msg` have
-  finished. `tls_credit` of port 1 (66,555 cells) misses after two
-  attempts: the first stopped in clock tree synthesis (two clock buffers
-  could not be placed), and the second, with the repair hook, ended hold
-  repair unable to repair, at -240.8 ps (estimated after placement) into
-  `marker_due_q`. `tls_order` (port 1) and `tls_cfg` stopped at the
-  resizer's hold buffer limit in their first attempt (-277.6 ps and -200.5
-  ps on input and macro write data paths), passed clock tree synthesis and
-  global routing with no setup violation in their second, and had not
-  finished routing at this writing. `tls_xbar_egress` (port 1, 15,198
-  cells) passed global routing with no setup violation and had not been
-  routed, and `tls_credit_track` (port 0) had not been placed. The whole
-  `tls_xbar`, port 0's `tls_credit` and its `tls_credit_store` (about
-  88,000 cells) were not run, because they need more memory than these
-  machines have. Hold misses on input paths come from port budgets timed
-  from the ideal clock while a unit's flops sit at the end of its clock
-  tree, which the repair hook answers with hold buffers. The flow also
-  warns that the BC arcs of the XOR and XNOR cells do not match the WC
-  ones (STA-1111), which may leave those arcs untimed at BC.
+* Layout: four units are laid out (table above). `tls_credit` of port 1
+  (66,555 cells) misses after two attempts: the first stopped in clock tree
+  synthesis (two clock buffers could not be placed), and the second, with
+  the repair hook, ended hold repair unable to repair, at -240.8 ps
+  (estimated after placement) into `marker_due_q`. `tls_cfg` misses after
+  two attempts: the first stopped at the resizer's hold buffer limit
+  (-200.5 ps on macro write data paths), and the second passed clock tree
+  synthesis and global routing with no setup violation but was stopped in
+  detailed routing after 96 minutes, with 14,859 violations left after the
+  first pass, to free memory for the synthesis of the release RTL.
+  `tls_xbar_egress` (port 1, 15,198 cells) passed global routing with no
+  setup violation and was still in detailed routing at release, and
+  `tls_credit_track` (port 0) was not placed. The whole `tls_xbar`, port
+  0's `tls_credit` and its `tls_credit_store` (about 88,000 cells) were not
+  run, because they need more memory than these machines have. Hold misses
+  on input paths come from port budgets timed from the ideal clock while a
+  unit's flops sit at the end of its clock tree, which the repair hook
+  answers with hold buffers. The flow also warns that the BC arcs of the
+  XOR and XNOR cells do not match the WC ones (STA-1111), which may leave
+  those arcs untimed at BC.
 * Mutants m03 and m13 survive and are waived as equivalent, and m15
   survives and is proved equivalent at the ports its handshakes qualify
   (reasons and proof in `dv/mutants`). That proof is a SymbiYosys miter
