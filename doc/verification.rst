@@ -1755,22 +1755,34 @@ cycles at the earliest and marks the marker stale instead, which
 Results
 ~~~~~~~
 
-``make coverage JOBS=3`` ran every run of the regression list in the five
-coverage builds (274 runs, 0 unexpected failures) in 42 minutes on the
-shared 8-core machine, while continuous integration, a synthesis run and a
-layout ran beside it and memory ran short for part of the time. The run was
-made on the RTL of this release, with every test of the list.
+``make coverage JOBS=2`` ran every run of the regression list in the five
+coverage builds (305 runs) on the release RTL, apart from the two seeds of
+``review_open_drain`` added after it, on the shared 8-core machine while
+continuous integration, a synthesis run and a layout ran beside it. The
+coverage builds run the tests with other random streams than the
+regression's, and there ``review_open_drain`` seed alpha met the transmit
+fault of the known issues, so the target failed on that run. The figures
+below are those of ``scripts/coverage.py`` over the other 304 runs, with
+that run left out of the list. The target also fails while the
+known-failure list holds a run, as it does now, because a failing run
+leaves no data.
 
 ====================  ===========  ==================  ======
 Figure                Target       Measured            Met
 ====================  ===========  ==================  ======
-RTL lines             90%          99.7% (1542/1547)   yes
-RTL branches          90%          99.3% (667/672)     yes
-functional bins       90%          100% (816/816)      yes
+RTL lines             90%          99.7% (1546/1551)   yes
+RTL branches          90%          99.3% (669/674)     yes
+functional bins       90%          99.9% (815/816)     yes
 cover windows         every one    5 of 5 hit          yes
 ====================  ===========  ==================  ======
 
-Every area of bins stood at 100%. The 56 bins left by the previous run were
+The bin not hit is a Secondary Bus Reset of an idle downstream port
+(``cg_reset``, ``sbr`` by ``idle``). In the run on the RTL before the wake
+and ``fc_init_ready`` changes and the review tests, ``aer_enables`` and
+``reset_hot_phase`` hit it, and in this run they do not. We have not found
+out which change moved it. Every other area of bins stood at 100%.
+
+Before that run, 56 bins had been left by an earlier one and were
 hit by tests written for them: ``power_link_down`` and ``reset_up_phase``
 (links going down in L0s, in L1 and during a power request),
 ``reset_core_phase``, ``reset_hot_phase`` and ``reset_up_phase`` (resets of
