@@ -621,10 +621,10 @@ Figure                                 Target       Measured                    
 =====================================  ===========  ==================================  ==========
 idle ports' clock enables off, one     at least     100% on every idle port (N = 4      clock_gate
 downstream port at half load           95%          and N = 2)
-upstream L1 request after the switch   within 32    worst 24 cycles with ASPM L1 on     up_l1
-goes idle                              cycles       port 0, 29 with L0s and L1 (28
+upstream L1 request after the switch   within 32    worst 22 cycles with ASPM L1 on     up_l1
+goes idle                              cycles       port 0, 30 with L0s and L1 (30
                                                     with N = 2)
-``pm_exit`` after a TLP's first 256    within 12    worst 7 cycles from L0s and from    wake_traffic
+``pm_exit`` after a TLP's first 256    within 12    worst 5 cycles from L0s and from    wake_traffic
 bits reach a sleeping egress           cycles       L1 (N = 8, 4 and 2)
 port 0's ``pm_exit`` after a           within 12    worst 1 cycle (N = 8, 4 and 2)      wake_up_link
 downstream link leaves L1              cycles
@@ -634,12 +634,12 @@ beat                                   the return   port; port 0 asserts it 2 cy
                                                     before that beat leaves
 =====================================  ===========  ==================================  ==========
 
-The figures are those of the regression runs at the release RTL (N = 4 with
-seeds alpha and bravo, N = 2 with seed delta).
+The figures are those of the regression runs of continuous integration on
+this RTL (N = 4 with seeds alpha and bravo, N = 2 with seed delta).
 
 The busy ports' enables were off for 17.6% (port 1) and 23.5% (port 0) of the
-cycles. With L0s also enabled on port 0 the worst upstream L1 figure is 29
-cycles against the target of 32, so the margin is three cycles.
+cycles. With L0s also enabled on port 0 the worst upstream L1 figure is 30
+cycles against the target of 32, so the margin is two cycles.
 
 The error and interrupt tests count the messages the root receives, by
 requester ID and code, and compare them with what the register section and
