@@ -622,8 +622,8 @@ Figure                                 Target       Measured                    
 idle ports' clock enables off, one     at least     100% on every idle port (N = 4      clock_gate
 downstream port at half load           95%          and N = 2)
 upstream L1 request after the switch   within 32    worst 22 cycles with ASPM L1 on     up_l1
-goes idle                              cycles       port 0, 30 with L0s and L1 (30
-                                                    with N = 2)
+goes idle                              cycles       port 0 (23 with N = 2), 30 with
+                                                    L0s and L1
 ``pm_exit`` after a TLP's first 256    within 12    worst 5 cycles from L0s and from    wake_traffic
 bits reach a sleeping egress           cycles       L1 (N = 8, 4 and 2)
 port 0's ``pm_exit`` after a           within 12    worst 1 cycle (N = 8, 4 and 2)      wake_up_link

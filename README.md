@@ -97,7 +97,7 @@ ordering queues. Runs that still fail are in the known issues.
 | uncontended cut-through latency, first beat in to first beat out | at most 16 cycles | 11 to 12 cycles, both directions | `make test` (latency) |
 | max-payload posted writes from port 0 over four downstream ports | at least 95% of offered beats | 100% (3591 of 3591 beats) | `make test` (throughput) |
 | idle ports' clock enables off, one downstream port at half load | at least 95% of cycles | 100% on every idle port (N = 4 and N = 2) | `make test` (clock_gate) |
-| upstream L1 requested after the switch goes idle | within 32 cycles | worst 22 cycles with ASPM L1 on port 0, 30 with L0s and L1 | `make test` (up_l1) |
+| upstream L1 requested after the switch goes idle | within 32 cycles | worst 23 cycles with ASPM L1 on port 0, 30 with L0s and L1 | `make test` (up_l1) |
 | posted writes alone or completions alone, 128 bytes to MPS, with credit updates delayed 1 us | at least 95% of offered beats | 97.8% to 100% into port 0 and port 1, MPS 128, 256 and 512 | `make test` (credit_rtt) |
 | max-payload posted writes from every downstream port to port 0 at link rate | at least 95% of port 0's link rate | 98% (N = 4), 97% (N = 2) | `make test` (upstream_rate) |
 | `pm_exit` after a TLP's first 256 bits enter for a port in L0s or L1 | within 12 cycles | worst 5 cycles from L0s and from L1 | `make test` (wake_traffic) |
