@@ -137,11 +137,12 @@ ASAP7, 1875 ps at both corners, port budgets as in synthesis). The switch
 as a whole, about 638,000 cells, is too large to place and route on the
 24 GB machines we use, so units are laid out one at a time. The runs below
 finished with every net routed, and their figures come from the flow's
-reports, read by `scripts/pnr_table.py`. `tls_order` was laid out with the
-clock tree repair hook (`syn/pnr_repair.tcl`), the others before it joined
-the config. The RTL of `tls_pm`, `tls_msg` and `tls_order` is the release's
-apart from simulation-only assertions, and `tls_ingress` is of the RTL
-before the routing by the ports open at the take.
+reports, read by `scripts/pnr_table.py`. `tls_order` and `tls_xbar_egress`
+were laid out with the clock tree repair hook (`syn/pnr_repair.tcl`), the
+others before it joined the config. The RTL of `tls_pm`, `tls_msg`,
+`tls_order` and `tls_xbar_egress` is this RTL apart from simulation-only
+assertions and cover properties, and `tls_ingress` is of the RTL before the
+routing by the ports open at the take.
 
 | Unit | Setup WC | Hold WC | Setup BC | Hold BC | Cells | Area (um2) | Utilization | Router DRC |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -149,6 +150,7 @@ before the routing by the ports open at the take.
 | `tls_ingress` (port 0) | +455.2 ps | +17.9 ps | +620.9 ps | +36.7 ps | 13,598 | 1,736.3 | 45.7% | 0 |
 | `tls_msg` | +160.4 ps | +32.3 ps | +469.3 ps | +37.5 ps | 8,543 | 642.2 | 2.9% | 0 |
 | `tls_order` (port 1) | +230.2 ps | +81.6 ps | +531.0 ps | +30.1 ps | 37,196 | 7,594.2 | 44.8% | 0 |
+| `tls_xbar_egress` (port 1) | +332.4 ps | +21.8 ps | +851.7 ps | +36.2 ps | 19,685 | 2,207.2 | 19.5% | 0 |
 
 The other units are in the known issues.
 
@@ -283,7 +285,7 @@ Outside continuous integration:
   `a_last_in_range` in `tls_xbar_sched`) fail at the first clock edge under
   random initial state in the gate testbench's RTL run while the reset is
   still low, so that run masks them for two cycles, as the regression does.
-* Layout: four units are laid out (table above). `tls_credit` of port 1
+* Layout: five units are laid out (table above). `tls_credit` of port 1
   (66,555 cells) misses after two attempts: the first stopped in clock tree
   synthesis (two clock buffers could not be placed), and the second, with
   the repair hook, ended hold repair unable to repair, at -240.8 ps
@@ -293,9 +295,8 @@ Outside continuous integration:
   synthesis and global routing with no setup violation but was stopped in
   detailed routing after 96 minutes, with 14,859 violations left after the
   first pass, to free memory for the synthesis of the release RTL.
-  `tls_xbar_egress` (port 1, 15,198 cells) passed global routing with no
-  setup violation and was still in detailed routing at release, and
-  `tls_credit_track` (port 0) was not placed. The whole `tls_xbar`, port
+  `tls_credit_track` (port 0) was still being placed at this stop. The
+  whole `tls_xbar`, port
   0's `tls_credit` and its `tls_credit_store` (about 88,000 cells) were not
   run, because they need more memory than these machines have. Hold misses
   on input paths come from port budgets timed from the ideal clock while a
