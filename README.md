@@ -295,8 +295,8 @@ Outside continuous integration:
   synthesis and global routing with no setup violation but was stopped in
   detailed routing after 96 minutes, with 14,859 violations left after the
   first pass, to free memory for the synthesis of the release RTL.
-  `tls_credit_track` (port 0) was still being placed at this stop. The
-  whole `tls_xbar`, port
+  `tls_credit_track` (port 0) has not finished a layout. The whole
+  `tls_xbar`, port
   0's `tls_credit` and its `tls_credit_store` (about 88,000 cells) were not
   run, because they need more memory than these machines have. Hold misses
   on input paths come from port budgets timed from the ideal clock while a
