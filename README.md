@@ -290,20 +290,19 @@ Outside continuous integration:
   synthesis (two clock buffers could not be placed), and the second, with
   the repair hook, ended hold repair unable to repair, at -240.8 ps
   (estimated after placement) into `marker_due_q`. `tls_cfg` misses after
-  two attempts: the first stopped at the resizer's hold buffer limit
-  (-200.5 ps on macro write data paths), and the second passed clock tree
-  synthesis and global routing with no setup violation but was stopped in
-  detailed routing after 96 minutes, with 14,859 violations left after the
-  first pass, to free memory for the synthesis of the release RTL.
-  `tls_credit_track` (port 0) has not finished a layout. The whole
-  `tls_xbar`, port
-  0's `tls_credit` and its `tls_credit_store` (about 88,000 cells) were not
-  run, because they need more memory than these machines have. Hold misses
-  on input paths come from port budgets timed from the ideal clock while a
+  two attempts: the first stopped at the resizer's hold buffer limit (-200.5
+  ps on macro write data paths), and the second passed clock tree synthesis
+  and global routing with no setup violation but was stopped in detailed
+  routing after 96 minutes, with 14,859 violations left after the first
+  pass, to free memory for the synthesis of this RTL. `tls_credit_track`
+  (port 0) has not finished a layout. The whole `tls_xbar`, port 0's
+  `tls_credit` and its `tls_credit_store` (about 88,000 cells) were not run,
+  because they need more memory than these machines have. Hold misses on
+  input paths come from port budgets timed from the ideal clock while a
   unit's flops sit at the end of its clock tree, which the repair hook
-  answers with hold buffers. The flow also warns that the BC arcs of the
-  XOR and XNOR cells do not match the WC ones (STA-1111), which may leave
-  those arcs untimed at BC.
+  answers with hold buffers. The flow also warns that the BC arcs of the XOR
+  and XNOR cells do not match the WC ones (STA-1111), which may leave those
+  arcs untimed at BC.
 * `make coverage` fails on this tree: it fails while the known-failure
   list holds a run, and its own build of `review_open_drain` seed alpha,
   whose random streams differ from the regression's, meets the transmit
