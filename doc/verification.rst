@@ -1756,7 +1756,7 @@ Results
 ~~~~~~~
 
 ``make coverage JOBS=2`` ran every run of the regression list in the five
-coverage builds (305 runs) on the release RTL, apart from the two seeds of
+coverage builds (305 runs) on this RTL, apart from the two seeds of
 ``review_open_drain`` added after it, on the shared 8-core machine while
 continuous integration, a synthesis run and a layout ran beside it. The
 coverage builds run the tests with other random streams than the
@@ -1920,14 +1920,16 @@ missed took about four. Because the jobserver keeps every slot busy to the
 end, more cores should shorten the run about in proportion, but we have not
 measured a run with every core of an idle machine.
 
-The ``.ci/run`` of this release, on a fresh clone with an empty home folder
-and compiler cache, passed in 4297 s: lint and elaboration clean, both unit
-testbenches, 274 regression runs with no failure, the cocotb test (5 of 5),
-every proof, the random run and the 22 deliberate test bugs of ``make
-formal``, and the 70 mutant rows (67 killed, m15 proved equivalent, m03 and
-m13 waived). A coverage run, a synthesis run and a layout shared the 8-core
-machine, and memory ran out for about 20 minutes of the run, so the figure
-does not show whether half an hour is met on an idle machine. The
-continuous integration run of the previous landing, with 234 regression
-runs, took 1751 s. Compiling the Verilator models remains the largest
-share, as above.
+The last ``.ci/run``, on a fresh clone of this RTL with an empty home
+folder and compiler cache, passed in 3244 s: lint (with slang warnings as
+errors) and elaboration clean, both unit testbenches, 305 regression runs
+with no unexpected failure, the cocotb test (5 of 5), every proof of ``make
+formal``, the random run with its invariant twins and the 84 deliberate test
+bugs, and the 70 mutant rows with their unmutated baselines (67 killed, m15
+proved equivalent, m03 and m13 waived). A synthesis run, a layout, a
+coverage run and two debugging builds shared the 8-core machine (load
+average 10 to 16), so the figure does not show whether half an hour is met
+on an idle machine. The two runs of ``review_open_drain`` added after it to
+the regression and known-failure lists were run alone and are reported as
+known failures. Compiling the Verilator models remains the largest share,
+as above.

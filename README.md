@@ -321,9 +321,8 @@ Outside continuous integration:
   with three jobs), although the requirements place coverage in it, to keep
   continuous integration near half an hour.
 * Continuous integration aims at half an hour on 8 cores. The last
-  `.ci/run` on a fresh clone with an empty home folder passed in 4297 s (72
-  minutes), while a coverage run, a synthesis run and a layout shared the
-  8-core machine and memory ran out for about 20 minutes of it, so it does
-  not show whether the aim is met on an idle machine. The continuous
-  integration run of the previous landing took 1751 s. Nearly all of the
-  time is compiling Verilator models, 70 of them for mutants.
+  `.ci/run` on a fresh clone with an empty home folder passed in 3244 s (54
+  minutes), while a synthesis run, a layout and a coverage run shared the
+  8-core machine, so it does not show whether the aim is met on an idle
+  machine. Nearly all of the time is compiling Verilator models, 70 of them
+  for mutants, and `make formal` now also runs 84 deliberate test bugs.
