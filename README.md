@@ -117,19 +117,16 @@ regression list but the two seeds added last, read by `scripts/coverage.py`
 without the one run that failed (verification document, Coverage).
 
 Synthesis of the default build for ASAP7 at 533 MHz (`make synth`, before
-placement, ideal clocks). The run was made on the RTL before the routing by
-the ports open at the take (`tls_ingress`, `tls_xbar_upsize`,
-`tls_switch`), which adds a few registers per port. A second run on the
-later RTL was stopped when the machine ran short of memory, and a run on
-the release RTL was still in technology mapping when this was written, so
-those changes have not been synthesized.
+placement, ideal clocks), on this RTL. The run misses the setup target at
+the slow corner by 8.3 ps on input paths, so `make synth` fails on this
+tree (known issues).
 
 | Figure | Value |
 | --- | --- |
-| cells | 637,638 |
+| cells | 645,943 |
 | macros | 106 (22 fakeram7_256x256, 84 fakeregfile_128x64) |
-| worst setup slack, slow corner | +75.5 ps (an input path, port 4 `dn_req_i` to egress 4's arbiter, 25 levels), and a total negative setup slack of 0 |
-| worst setup slack of the next units | +128.5 ps (`tls_credit`, into a macro address), +148.0 ps (`tls_order`) |
+| worst setup slack, slow corner | -8.3 ps (an input path, port 3 `dn_req_i` `link_state` through its reset condition and `port_live` to egress 3's arbiter, 31 levels), and a total negative setup slack of -32.7 ps over eight endpoints of that arbiter |
+| worst setup slack of the next units | +77.6 ps (`tls_order`), +112.0 ps (`tls_credit`, into a macro address) |
 | worst hold slack, fast corner | -1.4 ps (flop outputs straight into macro write data, before hold repair) |
 
 Layout of single units of the default build (`make pnr PNR_UNITS=<unit>`,
@@ -278,13 +275,21 @@ Outside continuous integration:
   more than two sources, an IDO table of more than one row,
   `tls_credit_track`, the PME_TO_Ack collection and the routing time before
   `tls_pm`.
-* Synthesis: the table comes from the RTL before the routing by the ports
-  open at the take. `make gate` ran on that netlist, with the default build
-  only and without resets in mid-traffic, errors, power states or
-  messages. Two assertions (`a_addr_in_range` in `tls_ram_1p`,
-  `a_last_in_range` in `tls_xbar_sched`) fail at the first clock edge under
-  random initial state in the gate testbench's RTL run while the reset is
-  still low, so that run masks them for two cycles, as the regression does.
+* Synthesis misses the setup target at the slow corner by 8.3 ps (total
+  -32.7 ps), so `make synth` fails. The paths start at the `link_state`
+  input of port 3, pass through its reset condition, `port_live` and the
+  egress drain, and end at registers of egress 3's arbiter, which takes the
+  drain in the cycle it changes. The synthesis of an earlier RTL, before
+  the routing by the ports open at the take, met the target on the same
+  kind of path with +75.5 ps. Registering the link inputs ahead of the
+  reset condition would move the reset's first cycle by one, which the
+  specification would have to state; it has not been done. `make gate`
+  ran on this netlist with the default build only and without resets in
+  mid-traffic, errors, power states or messages. Two assertions
+  (`a_addr_in_range` in `tls_ram_1p`, `a_last_in_range` in
+  `tls_xbar_sched`) fail at the first clock edge under random initial state
+  in the gate testbench's RTL run while the reset is still low, so that run
+  masks them for two cycles, as the regression does.
 * Layout: five units are laid out (table above). `tls_credit` of port 1
   (66,555 cells) misses after two attempts: the first stopped in clock tree
   synthesis (two clock buffers could not be placed), and the second, with
