@@ -110,7 +110,7 @@ ordering queues. Runs that still fail are in the known issues.
 | functional cover bins | 90% | 99.9% (815 of 816), and every cover window hit | `make coverage` (fails, see the known issues) |
 | proofs of the ordering queue, credit counters and L1 coordination | unbounded | unbounded: L1 coordination (abc pdr), receive credit counters (k-induction, in `make formal`), ordering lists, unlink, hold and pass rules (k-induction, `make formal-long`). Bounded at 7 steps: the partner credit counters. The ordering pass rules also hold to 12 steps (abc bmc3, `make formal-long`). 84 deliberate test bugs each fail their proof | `make formal`, `make formal-long` |
 | mutants, each against the test in its row | every one killed, at most two waived | 70 rows: 67 killed, 1 proved equivalent, 2 waived | `make mutants` |
-| synthesized netlist from unknown state, through reset and a short traffic test | passes | passes (netlist of the RTL before the take-time routing) | `make gate` |
+| synthesized netlist from unknown state, through reset and a short traffic test | passes | passes on the netlist of this RTL: 362 cycles, 60 of 60 TLPs, 14 reads checked | `make gate` |
 
 The coverage figures come from a run of this RTL with every test of the
 regression list but the two seeds added last, read by `scripts/coverage.py`
@@ -197,7 +197,7 @@ Outside continuous integration:
 | `make model` | the Murphi models with rumur (`apt-get install rumur`) |
 | `make synth` | synthesis and timing of the default build with OpenROAD-flow-scripts (`FLOW_HOME`); fails on a negative setup slack at the slow corner, while hold at the fast corner is before hold repair and only reported (`make synth-check` repeats this last step on the reports) |
 | `make pnr` | place and route of the default build's units one at a time (`PNR_UNITS`), and a table of their slack, size, router DRC and routing; a unit fails on a negative slack, a router DRC violation, or a route log that does not show every net routed |
-| `make gate` | the synthesized netlist from unknown state in Icarus through reset and a short traffic test (`GATE_NETLIST` names another netlist); 97 s to build and 232 s to run |
+| `make gate` | the synthesized netlist from unknown state in Icarus through reset and a short traffic test (`GATE_NETLIST` names another netlist); 78 s to build and 212 s to run |
 
 ## Known issues
 
