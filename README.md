@@ -228,9 +228,9 @@ Outside continuous integration:
   runs only, second reading, row 1), a full buffer refilled as its credits
   return (revised buffer, row 8), 64-byte completions at a 1 us round trip
   (revised buffer, row 10) and the egress that had chosen a TLP before its
-  unlink (unlink, rows 4 and 6). The bounds
-  of `review_read_stream` (three later TLPs) and `review_reset_rx` (64
-  cycles) are the tests' own, because the specification gives none.
+  unlink (unlink, rows 4 and 6). The bounds of `review_read_stream` (three
+  later TLPs) and `review_reset_rx` (64 cycles) are the tests' own, because
+  the specification gives none.
 * Two errors of one TLP in one cycle (a poisoned request that is also UR)
   have no test, so the first error pointer and the merged message are not
   checked for them.
