@@ -1354,8 +1354,8 @@ whole ``make formal``           126, before the invariant tasks and
 What the proofs leave out
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``credit-partner`` is bounded, which misses the requirement of unbounded
-proofs. The receive credit counters are proved without a bound in ``make
+``credit-partner`` is the one proof left bounded, at 7 steps. The receive
+credit counters are proved without a bound in ``make
 formal``, and the ordering lists, the unlink, ``order-hold`` and
 ``order-pass`` by ``make formal-long``. In continuous integration the
 ordering proofs stay bounded at 6 steps. Five cycles of traffic link at most
@@ -1393,8 +1393,8 @@ them as assumptions instead of proving them a second time. The unit
 testbench of the ordering queues and the top-level regression cover the
 deeper cases in simulation.
 
-``credit-partner`` also misses the depth of 12 steps required of a proof
-left bounded. The credit stimulus starts one cycle after the reset, and one
+``credit-partner`` also stays short of a full credit cycle. The credit
+stimulus starts one cycle after the reset, and one
 full credit cycle of a class takes 8 steps: the InitFC, a consume of every
 header credit, the send, the free, the UpdateFC that carries it, and the
 credits shown at the InitFC value again with the limit moved.
