@@ -1620,12 +1620,7 @@ package tb_tls_model_pkg;
       end
       dry = 1;
       for (int k = seen_min; k <= seen_max; k++) begin
-        dry_outcome = "";
-        dry_other = 0;
-        dry_egress.delete();
-        use_state(k);
-        predict(t);
-        restore_state();
+        dry_predict(t, k);
         outcome.push_back(dry_outcome);
         if (dry_other || dry_egress.size() != 1) forwards_only = 0;
         else egress.push_back(dry_egress[0]);
@@ -1649,20 +1644,35 @@ package tb_tls_model_pkg;
         );
       end
       begin
-        bit taken[int];
-        foreach (egress[i]) begin
-          if (taken.exists(egress[i])) continue;
-          taken[egress[i]] = 1;
-          begin
-            tb_expect e = expect_tlp(t.copy(), egress[i], t.src, t, 0);
-            e.optional  = 1;
-            e.alt_group = alt_next;
-          end
-        end
-        if (verbose)
-          $display("[%0d] model: %s may take %0d egresses", cycle, t.describe(), taken.size());
+        int unsigned taken = expect_alternatives(t, egress);
+        if (verbose) $display("[%0d] model: %s may take %0d egresses", cycle, t.describe(), taken);
         alt_next++;
       end
+    endfunction
+
+    // One dry run of t with the routing fields before history entry k
+    function void dry_predict(tb_tlp t, int k);
+      dry_outcome = "";
+      dry_other = 0;
+      dry_egress.delete();
+      use_state(k);
+      predict(t);
+      restore_state();
+    endfunction
+
+    // t may leave at any one of these egresses, as alternatives of group alt_next. Returns
+    // how many egresses that makes.
+    function int unsigned expect_alternatives(tb_tlp t, int egress[$]);
+      bit taken[int];
+      foreach (egress[i]) begin
+        tb_expect e;
+        if (taken.exists(egress[i])) continue;
+        taken[egress[i]] = 1;
+        e = expect_tlp(t.copy(), egress[i], t.src, t, 0);
+        e.optional = 1;
+        e.alt_group = alt_next;
+      end
+      return taken.size();
     endfunction
 
     // WAIT FOR BUFFER ROOM
@@ -1688,18 +1698,13 @@ package tb_tls_model_pkg;
       bit same = 1;
       string outcome[$];
       int egress[$];
-      bit taken[int];
+      int unsigned taken;
       tb_late late;
       for (int i = history.size() - 1; i >= 0; i--)
       if (history[i].write_cycle + 16 > t.head_cycle) first = i;
       dry = 1;
       for (int k = first; k <= history.size(); k++) begin
-        dry_outcome = "";
-        dry_other = 0;
-        dry_egress.delete();
-        use_state(k);
-        predict(t);
-        restore_state();
+        dry_predict(t, k);
         outcome.push_back(dry_outcome);
         if (dry_outcome != outcome[0]) same = 0;
         if (!dry_other && dry_egress.size() == 1) egress.push_back(dry_egress[0]);
@@ -1718,14 +1723,7 @@ package tb_tls_model_pkg;
         predict(t);
         return;
       end
-      foreach (egress[i]) begin
-        tb_expect e;
-        if (taken.exists(egress[i])) continue;
-        taken[egress[i]] = 1;
-        e = expect_tlp(t.copy(), egress[i], t.src, t, 0);
-        e.optional = 1;
-        e.alt_group = alt_next;
-      end
+      taken = expect_alternatives(t, egress);
       if (other >= 0) begin
         late = new();
         late.tlp = t;
@@ -1734,7 +1732,7 @@ package tb_tls_model_pkg;
         late_q.push_back(late);
       end
       if (verbose)
-        $display("[%0d] model: %s may take %0d egresses%s", cycle, t.describe(), taken.size(),
+        $display("[%0d] model: %s may take %0d egresses%s", cycle, t.describe(), taken,
                  (other >= 0) ? " or be ended at ingress" : "");
       alt_next++;
     endfunction
