@@ -103,8 +103,8 @@ slower than its egress drains leaves with gaps.
 A TLP starts in dword 0 of a beat and occupies consecutive dwords. Every
 dword holds its four bytes in transmission order, the first byte in bits 31
 to 24, exactly as the header figures of the PCI Express Base Specification
-draw them. TLP formats follow the cocotbext-pcie package. TLP prefixes are
-not supported. A TLP with TD set carries its digest dword, which is forwarded
+draw them. TLP formats follow the cocotbext-pcie package. Message codes are
+those of the PCI Express Base Specification. TLP prefixes are not supported. A TLP with TD set carries its digest dword, which is forwarded
 and never checked.
 
 Flow control

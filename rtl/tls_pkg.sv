@@ -177,7 +177,7 @@ package tls_pkg;
   localparam logic [7:0] MSG_UNLOCK = 8'h00;
   localparam logic [7:0] MSG_PM_PME = 8'h18;
   localparam logic [7:0] MSG_PME_TURN_OFF = 8'h19;
-  localparam logic [7:0] MSG_PME_TO_ACK = 8'h1a;
+  localparam logic [7:0] MSG_PME_TO_ACK = 8'h1b;
   localparam logic [7:0] MSG_ASSERT_INTA = 8'h20;
   localparam logic [7:0] MSG_DEASSERT_INTA = 8'h24;
   localparam logic [7:0] MSG_ERR_COR = 8'h30;

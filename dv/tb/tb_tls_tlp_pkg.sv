@@ -37,7 +37,7 @@ package tb_tls_tlp_pkg;
 
   localparam bit [7:0] CODE_PM_PME = 8'h18;
   localparam bit [7:0] CODE_PME_TURN_OFF = 8'h19;
-  localparam bit [7:0] CODE_PME_TO_ACK = 8'h1a;
+  localparam bit [7:0] CODE_PME_TO_ACK = 8'h1b;
   localparam bit [7:0] CODE_ASSERT_INTA = 8'h20;
   localparam bit [7:0] CODE_DEASSERT_INTA = 8'h24;
   localparam bit [7:0] CODE_ERR_COR = 8'h30;
