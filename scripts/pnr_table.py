@@ -10,6 +10,8 @@ POINT = re.compile(r"^(Startpoint|Endpoint): (\S+)")
 CORNER = re.compile(r"^Corner: (\S+)")
 ROUTE_DONE = "[INFO DRT-0198] Complete detail routing."
 AREA = re.compile(r"^Design area \S+ um\^2 \S+% utilization\.$")
+WARNING = re.compile(r"^Warning: There (?:is|are) (\d+) (.+)$")
+VERDICT = re.compile(r"^check_setup (passed|failed)$")
 
 
 CHECKS = ("setup_wc", "hold_wc", "setup_bc", "hold_bc")
@@ -60,6 +62,28 @@ def worst_path(path, corner):
     return min(paths)
 
 
+def setup_check(path):
+    """Number of pins, ports and loops that check_setup flags, and its warnings."""
+    if not path.is_file():
+        raise ReportError(f"no {path}")
+    lines = [line for line in path.read_text().splitlines() if line.strip()]
+    if not lines or not VERDICT.match(lines[-1]):
+        raise ReportError(f"{path} does not end with the verdict of check_setup")
+    count = 0
+    warnings = []
+    for line in lines[:-1]:
+        match = WARNING.match(line)
+        if match:
+            count += int(match.group(1))
+            warnings.append(line)
+        elif not (line[0].isspace() and warnings):
+            raise ReportError(f"cannot parse {line.strip()!r} in {path}")
+    passed = VERDICT.match(lines[-1]).group(1) == "passed"
+    if passed == bool(warnings):
+        raise ReportError(f"the verdict of {path} does not match its warnings")
+    return count, warnings
+
+
 def routed(path):
     """Whether the detailed route log shows every net routed.
 
@@ -99,6 +123,7 @@ def unit_row(folder):
     )
     (drc,) = metrics(logs / "5_2_route.json", ["detailedroute__route__drc_errors"])
     every_net = routed(logs / "5_2_route.log")
+    untimed, warnings = setup_check(reports / "6_check_setup.rpt")
     slacks = {
         check: worst_path(reports / f"6_{check}.rpt", check.split("_")[1].upper())
         for check in CHECKS
@@ -111,6 +136,8 @@ def unit_row(folder):
         "util": 100.0 * float(util),
         "drc": int(drc),
         "routed": every_net,
+        "untimed": untimed,
+        "warnings": warnings,
     }
 
 
@@ -121,7 +148,8 @@ def main():
     args = parser.parse_args()
 
     header = f"{'unit':<22} {'setup WC ps':>11} {'hold WC ps':>10} {'setup BC ps':>11} " \
-        f"{'hold BC ps':>10} {'cells':>8} {'area um2':>10} {'util %':>6} {'DRC':>5} {'routed':>6}  result"
+        f"{'hold BC ps':>10} {'cells':>8} {'area um2':>10} {'util %':>6} {'DRC':>5} {'routed':>6} " \
+        f"{'untimed':>7}  result"
     print(header)
     print("-" * len(header))
     failed = False
@@ -133,11 +161,14 @@ def main():
             failed = True
             continue
         slacks = [row["slacks"][check][0] for check in CHECKS]
-        good = min(slacks) >= 0 and row["drc"] == 0 and row["routed"]
+        good = min(slacks) >= 0 and row["drc"] == 0 and row["routed"] and row["untimed"] == 0
         failed |= not good
         print(f"{row['unit']:<22} {slacks[0]:>11.1f} {slacks[1]:>10.1f} {slacks[2]:>11.1f} "
               f"{slacks[3]:>10.1f} {row['cells']:>8} {row['area']:>10.1f} {row['util']:>6.1f} "
-              f"{row['drc']:>5} {'yes' if row['routed'] else 'NO':>6}  {'pass' if good else 'FAIL'}")
+              f"{row['drc']:>5} {'yes' if row['routed'] else 'NO':>6} {row['untimed']:>7}  "
+              f"{'pass' if good else 'FAIL'}")
+        for warning in row["warnings"]:
+            print(f"  {warning}")
         if args.paths:
             print(f"  folder: {folder}")
             for check in CHECKS:
