@@ -172,6 +172,7 @@ synth:
 synth-check:
 	@test -f $(SYNTH_TIMING)/summary.txt || (echo "synth: no $(SYNTH_TIMING)/summary.txt"; exit 1)
 	@! grep -E "^(Error|\[ERROR)" $(SYNTH_TIMING)/sta.log || (echo "synth: OpenSTA reported errors"; exit 1)
+	@test -f $(SYNTH_TIMING)/check_setup.txt || (echo "synth: no $(SYNTH_TIMING)/check_setup.txt"; exit 1)
 	@! test -s $(SYNTH_TIMING)/check_setup.txt || \
 	  (head -20 $(SYNTH_TIMING)/check_setup.txt; echo "synth: OpenSTA found untimed or unclocked paths"; exit 1)
 	@cells=$$(sed -nE 's/^ +([0-9]+) +[0-9.E+]+ +cells$$/\1/p' $(SYNTH_REPORTS)/synth_stat.txt | tail -1); \
