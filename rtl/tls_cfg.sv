@@ -28,6 +28,7 @@ module tls_cfg
     input tls_err_t [NUM_PORTS-1:0] buf_err_i,
     output logic [NUM_PORTS-1:0][2:0] err_report_o,  // fatal, nonfatal, correctable
     output logic [NUM_PORTS-1:0] msi_req_o,
+    output logic [NUM_PORTS-1:0] msi_cond_next_o,  // the MSI AND of each bridge in the next cycle
     output logic [NUM_PORTS-1:0][63:0] msi_addr_o,
     output logic [NUM_PORTS-1:0][15:0] msi_data_o
 );
@@ -85,32 +86,33 @@ module tls_cfg
         .CFG (CFG),
         .PORT(p)
     ) u_bridge (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .por_rst_ni  (por_rst_ni),
-        .bus_reset_i (bus_reset),
-        .acc_valid_i (req_valid_q && (req_q.func == PORT_W'(p))),
-        .acc_write_i (req_q.write),
-        .acc_reg_i   (req_q.reg_num),
-        .acc_be_i    (req_q.be),
-        .acc_wdata_i (req_q.wdata),
-        .rdata_o     (bridge_rdata[p]),
-        .dev_num_i   (dev_num),
-        .link_up_i   (link_up_i[p]),
-        .link_state_i(link_state_i[p]),
-        .rx_valid_i  (rx_valid_i[p]),
-        .rx_dw0_i    (rx_dw0_i[p]),
-        .rx_dw1_i    (rx_dw1_i[p]),
-        .err_valid_i ({buf_err_valid_i[p], ing_err_valid_i[p]}),
-        .err_i       ({buf_err_i[p], ing_err_i[p]}),
-        .route_o     (route_o[p]),
-        .arb_weight_o(arb_weight_o[p]),
-        .pm_policy_o (pm_policy_o[p]),
-        .aspm_ctl_o  (aspm_ctl_o[p]),
-        .err_report_o(err_report_o[p]),
-        .msi_req_o   (msi_req_o[p]),
-        .msi_addr_o  (msi_addr_o[p]),
-        .msi_data_o  (msi_data_o[p])
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .por_rst_ni     (por_rst_ni),
+        .bus_reset_i    (bus_reset),
+        .acc_valid_i    (req_valid_q && (req_q.func == PORT_W'(p))),
+        .acc_write_i    (req_q.write),
+        .acc_reg_i      (req_q.reg_num),
+        .acc_be_i       (req_q.be),
+        .acc_wdata_i    (req_q.wdata),
+        .rdata_o        (bridge_rdata[p]),
+        .dev_num_i      (dev_num),
+        .link_up_i      (link_up_i[p]),
+        .link_state_i   (link_state_i[p]),
+        .rx_valid_i     (rx_valid_i[p]),
+        .rx_dw0_i       (rx_dw0_i[p]),
+        .rx_dw1_i       (rx_dw1_i[p]),
+        .err_valid_i    ({buf_err_valid_i[p], ing_err_valid_i[p]}),
+        .err_i          ({buf_err_i[p], ing_err_i[p]}),
+        .route_o        (route_o[p]),
+        .arb_weight_o   (arb_weight_o[p]),
+        .pm_policy_o    (pm_policy_o[p]),
+        .aspm_ctl_o     (aspm_ctl_o[p]),
+        .err_report_o   (err_report_o[p]),
+        .msi_req_o      (msi_req_o[p]),
+        .msi_cond_next_o(msi_cond_next_o[p]),
+        .msi_addr_o     (msi_addr_o[p]),
+        .msi_data_o     (msi_data_o[p])
     );
   end
 

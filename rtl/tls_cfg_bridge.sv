@@ -32,6 +32,7 @@ module tls_cfg_bridge
     output logic [1:0] aspm_ctl_o,
     output logic [2:0] err_report_o,  // fatal, nonfatal, correctable
     output logic msi_req_o,
+    output logic msi_cond_next_o,  // the MSI AND as it will be in the next cycle
     output logic [63:0] msi_addr_o,
     output logic [15:0] msi_data_o
 );
@@ -610,23 +611,28 @@ module tls_cfg_bridge
     assign slot_cap_word = '0;
     assign slot_ctl_word = '0;
     assign msi_req_o = 1'b0;
+    assign msi_cond_next_o = 1'b0;
   end else begin : g_slot
     tls_cfg_slot #(
         .PORT(PORT)
     ) u_slot (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .bus_reset_i (bus_reset_i),
-        .link_up_i   (link_up_i),
-        .wr_valid_i  (write && (word_idx == REG_SLOT_CTL)),
-        .wr_data_i   (acc_wdata_i),
-        .wr_mask_i   (be_mask),
-        .cap_word_o  (slot_cap_word),
-        .ctl_word_o  (slot_ctl_word),
-        .msi_en_i    (regs_q.msi_en),
-        .bus_master_i(regs_q.bus_master),
-        .d0_i        (regs_q.power_state == 2'b00),
-        .msi_req_o   (msi_req_o)
+        .clk_i            (clk_i),
+        .rst_ni           (rst_ni),
+        .bus_reset_i      (bus_reset_i),
+        .link_up_i        (link_up_i),
+        .wr_valid_i       (write && (word_idx == REG_SLOT_CTL)),
+        .wr_data_i        (acc_wdata_i),
+        .wr_mask_i        (be_mask),
+        .cap_word_o       (slot_cap_word),
+        .ctl_word_o       (slot_ctl_word),
+        .msi_en_i         (regs_q.msi_en),
+        .bus_master_i     (regs_q.bus_master),
+        .d0_i             (regs_q.power_state == 2'b00),
+        .msi_en_next_i    (regs_d.msi_en),
+        .bus_master_next_i(regs_d.bus_master),
+        .d0_next_i        (regs_d.power_state == 2'b00),
+        .msi_req_o        (msi_req_o),
+        .msi_cond_next_o  (msi_cond_next_o)
     );
   end
 
@@ -651,6 +657,15 @@ module tls_cfg_bridge
     a_upstream_no_system_error :
     assert property (@(posedge clk_i) disable iff (!rst_ni) !regs_q.sec_system_error)
     else $error("tls_cfg_bridge: Received System Error set in the upstream bridge");
+  end
+
+  if (!IS_UP) begin : g_slot_assert
+    a_msi_cond_next :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) 1'b1 |=> $past(
+        msi_cond_next_o
+    ) == (word[REG_MSI_CTL][16] && word[REG_CMD][2] && (word[REG_PM_CSR][1:0] == 2'b00) &&
+          word[REG_SLOT_CTL][5] && word[REG_SLOT_CTL][12] && word[REG_SLOT_CTL][24]))
+    else $error("tls_cfg_bridge: next-cycle MSI AND differs from the registers one cycle later");
   end
 
   a_power_state_supported :

@@ -16,7 +16,11 @@ module tls_cfg_slot
     input logic msi_en_i,
     input logic bus_master_i,
     input logic d0_i,
-    output logic msi_req_o
+    input logic msi_en_next_i,  // the three terms as they will be in the next cycle
+    input logic bus_master_next_i,
+    input logic d0_next_i,
+    output logic msi_req_o,
+    output logic msi_cond_next_o  // the MSI AND as it will be in the next cycle
 );
 
   // CONSTANTS
@@ -52,8 +56,11 @@ module tls_cfg_slot
 
   // CONTROL AND STATUS
   logic hot_plug_int_en_q;
+  logic hot_plug_int_en_d;
   logic dll_changed_en_q;
+  logic dll_changed_en_d;
   logic dll_changed_q;
+  logic dll_changed_d;
   logic [31:0] merged;
   logic [31:0] clear;
 
@@ -61,25 +68,35 @@ module tls_cfg_slot
   assign clear  = wr_data_i & wr_mask_i;
 
   // A status set wins over a clear in the same cycle.
+  always_comb begin
+    hot_plug_int_en_d = hot_plug_int_en_q;
+    dll_changed_en_d  = dll_changed_en_q;
+    dll_changed_d     = dll_changed_q;
+    if (wr_valid_i) begin
+      hot_plug_int_en_d = merged[HOT_PLUG_INT_EN];
+      dll_changed_en_d  = merged[DLL_CHANGED_EN];
+    end
+    if (link_changed) begin
+      dll_changed_d = 1'b1;
+    end else if (wr_valid_i && clear[DLL_CHANGED]) begin
+      dll_changed_d = 1'b0;
+    end
+    if (bus_reset_i) begin
+      hot_plug_int_en_d = 1'b0;
+      dll_changed_en_d  = 1'b0;
+      dll_changed_d     = 1'b0;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       hot_plug_int_en_q <= 1'b0;
       dll_changed_en_q <= 1'b0;
       dll_changed_q <= 1'b0;
-    end else if (bus_reset_i) begin
-      hot_plug_int_en_q <= 1'b0;
-      dll_changed_en_q <= 1'b0;
-      dll_changed_q <= 1'b0;
     end else begin
-      if (wr_valid_i) begin
-        hot_plug_int_en_q <= merged[HOT_PLUG_INT_EN];
-        dll_changed_en_q  <= merged[DLL_CHANGED_EN];
-      end
-      if (link_changed) begin
-        dll_changed_q <= 1'b1;
-      end else if (wr_valid_i && clear[DLL_CHANGED]) begin
-        dll_changed_q <= 1'b0;
-      end
+      hot_plug_int_en_q <= hot_plug_int_en_d;
+      dll_changed_en_q <= dll_changed_en_d;
+      dll_changed_q <= dll_changed_d;
     end
   end
 
@@ -92,8 +109,13 @@ module tls_cfg_slot
   end
 
   // MSI REQUEST
+  // The AND is also formed from the next-state values, so tls_msg can withdraw a waiting MSI
+  // with a registered flag in the first cycle in which the AND is 0.
   logic msi_cond;
   logic msi_cond_q;
+
+  assign msi_cond_next_o = msi_en_next_i && bus_master_next_i && d0_next_i && hot_plug_int_en_d &&
+      dll_changed_en_d && dll_changed_d;
 
   assign msi_cond = msi_en_i && bus_master_i && d0_i && hot_plug_int_en_q && dll_changed_en_q &&
       dll_changed_q;

@@ -24,6 +24,7 @@ module tls_msg
     input logic [NUM_PORTS-1:0][2:0] err_report_i,
     input logic pme_to_ack_req_i,
     input logic [NUM_PORTS-1:0] msi_req_i,
+    input logic [NUM_PORTS-1:0] msi_cond_next_i,  // the MSI AND of each bridge in the next cycle
     input logic [NUM_PORTS-1:0][63:0] msi_addr_i,
     input logic [NUM_PORTS-1:0][15:0] msi_data_i
 );
@@ -116,6 +117,7 @@ module tls_msg
   logic [NUM_KINDS-1:0] pending;
   logic [NUM_KINDS-1:0] requested;  // kinds that are pending in the next cycle in any case
   logic [NUM_KINDS-1:0] kept;  // kinds still pending after the staged message leaves
+  logic [NUM_KINDS-1:0] allowed;  // kinds that can be pending in the next cycle
 
   // STAGED MESSAGE
   // The kind in the output register keeps its pending flag until egress 0 grants it, so a
@@ -130,16 +132,21 @@ module tls_msg
 
   // The staged message is granted one cycle after egress 0 chooses it, and must not change
   // between the two. Any other cycle it can be withdrawn, so it is offered only while no
-  // higher-priority kind waits, and the output register reloads at the end of that cycle.
+  // higher-priority kind waits and, for an MSI, while it matches its bridge's registers and
+  // AND. The output register reloads at the end of a withdrawal cycle.
   logic msi_stale_q;  // the staged MSI differs from its bridge's registers
+  logic msi_off_q;  // the MSI AND of the staged MSI's bridge is 0
+  logic msi_cancel;
 
-  assign leave    = msg_valid_q && msg_ready_i;
-  assign withdraw = msg_valid_q && (higher_q || msi_stale_q) && !msg_chosen_i;
-  assign load     = !msg_valid_q || msg_ready_i || withdraw;
+  assign leave      = msg_valid_q && msg_ready_i;
+  assign withdraw   = msg_valid_q && (higher_q || msi_stale_q || msi_off_q) && !msg_chosen_i;
+  assign load       = !msg_valid_q || msg_ready_i || withdraw;
+  assign msi_cancel = withdraw && msi_off_q;
 
   // PENDING FLAGS
   // A request in the cycle its message is granted sets the flag again, because that message
-  // has begun and cannot carry it.
+  // has begun and cannot carry it. An MSI flag falls with the AND of its bridge, except while
+  // the MSI is staged. A staged MSI is withdrawn instead, in the first cycle it is not chosen.
   logic [NUM_WIRES-1:0] intx_change;
   logic [NUM_WIRES-1:0] intx_leave;
 
@@ -149,7 +156,8 @@ module tls_msg
         err_pending_d[p][s] = (err_pending_q[p][s] && !(leave && staged_q[err_kind(p, s)])) ||
             err_report_i[p][s];
       end
-      msi_pending_d[p] = (msi_pending_q[p] && !(leave && staged_q[MSI_BASE+p])) || msi_req_i[p];
+      msi_pending_d[p] = ((msi_pending_q[p] && !((leave || msi_cancel) && staged_q[MSI_BASE+p])) ||
+          msi_req_i[p]) && (msi_cond_next_i[p] || staged_d[MSI_BASE+p]);
     end
     ack_pending_d = (ack_pending_q && !(leave && staged_q[ACK_KIND])) || pme_to_ack_req_i;
   end
@@ -178,6 +186,7 @@ module tls_msg
     pending   = '0;
     requested = '0;
     kept      = '0;
+    allowed   = '1;
     for (int p = 0; p < NUM_PORTS; p++) begin
       for (int s = 0; s < NUM_SEVERITIES; s++) begin
         pending[err_kind(p, s)]   = err_pending_q[p][s];
@@ -185,6 +194,7 @@ module tls_msg
       end
       pending[MSI_BASE+p]   = msi_pending_q[p];
       requested[MSI_BASE+p] = msi_req_i[p];
+      allowed[MSI_BASE+p]   = msi_cond_next_i[p];
     end
     pending[ACK_KIND]   = ack_pending_q;
     requested[ACK_KIND] = pme_to_ack_req_i;
@@ -230,7 +240,7 @@ module tls_msg
 
   logic msi_refresh;
 
-  assign msi_refresh = withdraw && !higher_q;
+  assign msi_refresh = withdraw && !higher_q && !msi_off_q;
   assign candidates = pending & ~(msi_refresh ? '0 : staged_q);
   assign pick = candidates & (~candidates + NUM_KINDS'(1));  // lowest set bit
   assign above_pick = ~candidates & (candidates - NUM_KINDS'(1));
@@ -282,6 +292,13 @@ module tls_msg
 
   assign staged_d = load ? pick : staged_q;
 
+  // STAGED MSI ENABLES
+  // The flag is registered from the next-cycle AND, so it equals the AND in every cycle in
+  // which egress 0 can choose the MSI and stays off the arbiter's path.
+  logic msi_off_d;
+
+  assign msi_off_d = (staged_d[MSI_BASE+:NUM_PORTS] & ~msi_cond_next_i) != '0;
+
   // STAGED MSI REFRESH
   // An MSI waits here for port 0's posted credits, so a configuration write can change its
   // address, data or ID meanwhile. A difference is registered and withdraws the MSI in the
@@ -309,16 +326,16 @@ module tls_msg
   // HIGHER-PRIORITY FLAG
   // Both outcomes are prepared from registers and requests, and the grant only selects one,
   // because it arrives late in the cycle. After a load the old staged kind counts with its
-  // state after leaving. When it is withdrawn instead, it lies below the new one and does
-  // not matter.
+  // state after leaving. When it is withdrawn for a higher kind, it lies below the new one and
+  // does not matter. An MSI withdrawn for its AND is no longer pending.
   logic [NUM_KINDS-1:0] pending_after_load;
   logic higher_after_load;
   logic higher_kept;
 
-  assign pending_after_load = (pending & ~staged_q) | (staged_q & kept) | requested;
+  assign pending_after_load = ((pending & ~staged_q) | (staged_q & kept) | requested) & allowed;
   assign higher_after_load = select_valid && ((pending_after_load & above_pick) != '0);
   assign higher_kept = (staged_q != '0)
-      && (((pending | requested) & (staged_q - NUM_KINDS'(1))) != '0);
+      && (((pending | requested) & allowed & (staged_q - NUM_KINDS'(1))) != '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -332,9 +349,11 @@ module tls_msg
       staged_q <= '0;
       higher_q <= 1'b0;
       msi_stale_q <= 1'b0;
+      msi_off_q <= 1'b0;
     end else begin
       staged_q <= staged_d;
       msi_stale_q <= msi_stale_d;
+      msi_off_q <= msi_off_d;
       higher_q <= load ? higher_after_load : higher_kept;
       if (load) begin
         msg_valid_q <= select_valid;
@@ -439,6 +458,23 @@ module tls_msg
   a_msi_refresh_self :
   assert property (@(posedge clk_i) disable iff (!rst_ni) msi_refresh |-> pick == staged_q)
   else $error("tls_msg: a stale MSI was not selected again");
+
+  // MSI enables: a waiting MSI needs the AND of its bridge, and egress 0 chooses no MSI in a
+  // cycle in which that AND is 0.
+  a_msi_pending_enabled :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (msi_pending_q & ~staged_q[MSI_BASE+:NUM_PORTS] & ~$past(
+      msi_cond_next_i
+  )) == '0)
+  else $error("tls_msg: MSI pending while the AND of its bridge is 0");
+
+  a_msi_chosen_enabled :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) msg_chosen_i && msg_msi_q |-> ($past(
+      staged_q[MSI_BASE+:NUM_PORTS]
+  ) & $past(
+      msi_cond_next_i, 2
+  )) != '0)
+  else $error("tls_msg: MSI chosen while the AND of its bridge was 0");
 
   a_msi_aligned :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

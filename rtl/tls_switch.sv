@@ -318,6 +318,7 @@ module tls_switch
   tls_hdr_dw0_t [NUM_PORTS-1:0] cfg_rx_dw0;
   tls_req_dw1_t [NUM_PORTS-1:0] cfg_rx_dw1;
   logic [NUM_PORTS-1:0] msi_req;
+  logic [NUM_PORTS-1:0] msi_cond_next;
   logic [NUM_PORTS-1:0][63:0] msi_addr;
   logic [NUM_PORTS-1:0][15:0] msi_data;
 
@@ -347,6 +348,7 @@ module tls_switch
       .buf_err_i      (buf_err),
       .err_report_o   (err_report),
       .msi_req_o      (msi_req),
+      .msi_cond_next_o(msi_cond_next),
       .msi_addr_o     (msi_addr),
       .msi_data_o     (msi_data)
   );
@@ -661,6 +663,7 @@ module tls_switch
       .err_report_i    (err_report),
       .pme_to_ack_req_i(pme_to_ack_req),
       .msi_req_i       (msi_req),
+      .msi_cond_next_i (msi_cond_next),
       .msi_addr_i      (msi_addr),
       .msi_data_i      (msi_data)
   );
