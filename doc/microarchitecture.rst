@@ -681,7 +681,10 @@ State Changed compares ``link_up`` with its value one cycle earlier. That
 flop is not cleared by a Secondary Bus Reset, so a change that happens during
 one is dropped with the rest of the slot state. The MSI request is the
 registered rising edge of the AND of the enables and that status bit, and the
-bridge passes its MSI address and data beside it.
+bridge passes its MSI address and data beside it. The slot also forms the
+same AND from the next-state values of its terms (``msi_cond_next_o``), taken
+from the bridge's register inputs and its own, so that ``tls_msg`` can act on
+a fall of the AND in the cycle it happens with a registered flag.
 
 Internal source
 ---------------
@@ -733,6 +736,22 @@ one cycle with no offer and the priority logic stays off the arbiter's
 path. The order is fixed when egress 0 chooses a message: a request that
 reaches ``tls_msg`` in the cycle of the choice or later leaves after the
 chosen message.
+
+A staged MSI is withdrawn for two more reasons, each from a registered flag:
+
+* Its bridge's MSI address, data or ID no longer match the output register.
+  The MSI is loaded again with the current values, so it carries the
+  registers of at most one cycle before the choice.
+* The AND of its bridge's MSI terms is 0. The flag is registered from
+  ``msi_cond_next_i`` and so equals the AND in every cycle in which egress 0
+  can choose the MSI. The pending flag is cleared, and the MSI is not loaded
+  again.
+
+The pending flag of an MSI that is not staged is already clear in the first
+cycle in which its AND is 0, so no MSI waits without its AND. The
+higher-priority flag counts an MSI only while its AND is 1. A request that
+arrives as the AND falls is dropped with it, and a later rise of the AND
+makes a new request.
 
 Each upstream INTx wire keeps the level last granted at egress 0 and the
 number of changes not yet granted, at most two. A change adds one, and a

@@ -647,3 +647,12 @@ registers at most one cycle earlier. The MSI leaves in the next cycle, or
 once port 0's link is back in L0. A configuration write whose completion has
 left port 0 before the MSI's first beat is therefore always seen by it.
 
+An MSI that has been requested is withdrawn, and is not sent, when the AND
+falls to 0 before port 0's egress chooses it. Any term can cause the fall,
+including the reset of the bridge's registers by the upstream bridge's
+Secondary Bus Reset, and a core reset withdraws every waiting MSI. Unlike the
+fields above, the AND is taken without delay: an MSI begins to leave only if
+its AND was 1 in the cycle before, and a fall in the cycle in which it begins
+to leave does not stop it. A configuration write that clears a term and whose
+completion has left port 0 before the MSI's first beat therefore always
+withdraws it. When the AND rises again, a new MSI is requested as above.
