@@ -470,6 +470,11 @@ instead (four dwords with data, three without).
   change. The egress stream registers ``eg_drain_i[e]`` first, so it ends its
   current TLP one cycle later and the link status inputs stay off the read
   request path. A read issued in that cycle is ended like any other.
+* A TLP that the egress has started when the drain reaches it ends there with
+  no further word, and no poison word either. The words read before are
+  cleared in the first cycle of ``port_rst`` with the read stages, the output
+  FIFO and the downsizer. Nothing is read while the egress drains, so nothing
+  reaches the downsizer between that clear and the end of the drain.
 * An ``MRdLk`` granted from source 0 locks egress e to source 0 until an
   Unlock message from source 0 passes it.
 * At egress 0 an ``ACT_CONSUME`` head is popped, shown on ``consume_o`` for
@@ -635,11 +640,12 @@ held. A request that ends poisoned before its first beat has left still owns
 the mark on its first word, so it is held in the same way and released by its
 own pulse. A request that fails before its first word has left the output
 FIFO is released at once, because that word is dropped with its mark. Once the egress drains, held entries are relinked one per cycle, and a
-request being read whose first beat has not left is relinked as well instead
-of ending poisoned. At most ``out_fifo_words + 2`` entries are held.
+request being read whose first beat has not left is relinked as well. At most
+``out_fifo_words + 2`` entries are held.
 
 A request whose first beat was taken before the drain began is released as
-sent, or ends poisoned if it is still being read, and gets no completion.
+sent, also when the drain cuts it off while it is still being read, and gets
+no completion.
 The transmit edge of a port is closed from the first cycle of its drain, so
 no first beat is taken after the held entries start to be relinked.
 

@@ -228,6 +228,7 @@ module tls_xbar_egress
   logic                     terminate;
   logic                     drop_now;
   logic                     inject_poison;
+  logic                     cur_abandon;
   logic                     inject_msg;
   logic                     last_read;
   logic                     cur_done;
@@ -341,8 +342,10 @@ module tls_xbar_egress
       && drain_q && !cur_sop_sent;
   assign cur_relink = (((cur_quick && cur_q.drop) || drop_now) && !cur_q.aborted && np_forward)
       || cur_unsent;
-  // A poisoned request still owns the mark on its first word, so it waits here as well.
-  assign cur_hold_back = HOLDS_NP && np_forward && (last_read || inject_poison) && !cur_sop_sent;
+  // A poisoned or abandoned request still owns the mark on its first word, so it waits here as
+  // well.
+  assign cur_hold_back = HOLDS_NP && np_forward && (last_read || inject_poison || cur_abandon)
+      && !cur_sop_sent;
   assign cur_blocked = (cur_relink && (relink_valid_q || held_relink))
       || (cur_q.relinked && proxy_valid_q) || held_release;
 
@@ -352,10 +355,15 @@ module tls_xbar_egress
   assign req_src_o = cur_q.src;
   assign req_o = '{entry: cur_q.entry, widx: cur_q.widx};
 
-  assign inject_poison = terminate && cur_q.started && room && !cur_unsent && !cur_blocked
+  // A started TLP is abandoned without a poison word while the port drains. The port reset
+  // clears only what was read before it, and a word read after the clear would reach the
+  // downsizer and leave on the new link without its first beat.
+  assign inject_poison = terminate && cur_q.started && room && !drain_q && !cur_blocked
       && !cur_hide;
+  assign cur_abandon = terminate && cur_q.started && drain_q && !cur_unsent;
   assign last_read = gnt_i && (cur_q.widx == cur_q.last_widx);
-  assign cur_ends = cur_quick || drop_now || inject_poison || cur_unsent || last_read || cur_hide;
+  assign cur_ends = cur_quick || drop_now || inject_poison || cur_abandon || cur_unsent || last_read
+      || cur_hide;
   assign cur_done = (cur_ends && !cur_blocked) || inject_msg;
   assign relink_now = cur_ends && !cur_blocked && cur_relink;
   assign held_push = cur_ends && !cur_blocked && cur_hold_back;
@@ -757,6 +765,25 @@ module tls_xbar_egress
   a_proxy_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni) proxy_now |-> !proxy_valid_q)
   else $error("tls_xbar_egress: proxy release while the previous one waits");
+
+  a_no_read_in_drain :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) gnt_i || inject_poison |-> !drain_q)
+  else $error("tls_xbar_egress: word read for a TLP the drain abandoned");
+
+  // Nothing is offered from the clear of a port reset to the end of its drain.
+  logic after_clear_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      after_clear_q <= 1'b0;
+    end else begin
+      after_clear_q <= clear || (after_clear_q && drain_q);
+    end
+  end
+
+  a_quiet_after_clear :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) after_clear_q |-> !tx_valid_o)
+  else $error("tls_xbar_egress: word offered after the clear of a port reset");
 
   a_poison_ends_tlp :
   assert property (@(posedge clk_i) disable iff (!rst_ni) inject_poison |-> cur_done)

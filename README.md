@@ -201,16 +201,6 @@ Outside continuous integration:
 
 ## Known issues
 
-* After a short link drop of a downstream port whose DLL held `tx_ready`
-  low under an offered first beat, the switch can offer a beat without
-  `tx_sop` on the new link once the port opens again, so the device after
-  the reset receives the tail of a TLP without its head
-  (`review_open_drain`, seeds golf and india, in the known-failure list).
-  In a run with internal signals printed, the egress passed a last word to
-  the port's width converter four cycles after the clear of the port reset,
-  while it still drained, and the converter held it until the port opened.
-  This is a data fault on the link, so the block is not yet fit for
-  release.
 * Non-posted requests that fail after their first beat was offered, at
   links that hold `tx_ready` low, can hold more than the four spare entries
   of a port. Receive then waits for those links to move, and so can the
