@@ -440,6 +440,12 @@ compete at egress 0 as one more source with P class. ``msg_info`` gives their
 length and data credits: a message is four dwords with none, an MSI write four
 or five dwords with one.
 
+The list chosen in one cycle still shows its old head in the next and is
+excluded from that choice. A source whose turn is not used up keeps it through
+that cycle even if it has no other candidate, and the arbiter then makes no
+choice and waits for the new head, so short TLPs get runs of the full weight.
+The wait needs both stream slots empty and a weight above one.
+
 A granted TLP consumes its credits through ``eg_consume_*`` in the grant
 cycle. Its words leave in order, and the last word's dword count is
 ``last_dwc``. An ``ACT_CPL_GEN`` TLP reads word 0 of its entry, shows it on

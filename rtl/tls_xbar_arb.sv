@@ -119,6 +119,7 @@ module tls_xbar_arb
   logic                slot_ok;
   logic                go;
   logic                stay;
+  logic                turn_wait;  // the turn waits for the new head of its list
   logic [  CAND_W-1:0] rr_idx;
   logic [  CAND_W-1:0] pick_idx;
   logic                rr_valid;
@@ -127,14 +128,18 @@ module tls_xbar_arb
 
   // At most two TLPs wait in the egress slots, counting the one granted now.
   assign slot_ok = !(cur_valid_i && next_valid_i) && !((cur_valid_i || next_valid_i) && arb_valid_q);
-  assign go = slot_ok && (drain_i || !hold_i) && !pause_i && (|cand_any);
+  assign go = slot_ok && (drain_i || !hold_i) && !pause_i && (|cand_any) && !turn_wait;
 
-  // The source of the last grant keeps its turn until its weight is used up.
+  // The source of the last grant keeps its turn until its weight is used up. The list chosen
+  // last cycle still shows its old head and is excluded, so a source with no other candidate
+  // then keeps the turn all the same, and the arbiter waits a cycle for the new head.
   always_comb begin
     stay = 1'b0;
+    turn_wait = 1'b0;
     for (int i = 0; i < NUM_CAND; i++) begin
       if (ptr_q == CAND_W'(i)) begin
-        stay = cand_any[i] && (run_q < cand_weight[i]);
+        stay = (cand_any[i] || (arb_valid_q && !sel_msg_q)) && (run_q < cand_weight[i]);
+        turn_wait = stay && !cand_any[i];
       end
     end
   end
@@ -345,6 +350,11 @@ module tls_xbar_arb
 
   a_no_start_in_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_valid_o && hold_i |-> start_drop_o);
+
+  a_turn_wait_after_choice :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      turn_wait |-> arb_valid_q && !sel_msg_q && (ptr_q == CAND_W'(sel_src_q)))
+  else $error("tls_xbar_arb: turn held for source %0d with no choice of it pending", ptr_q);
 
   a_ptr_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(ptr_q) < NUM_CAND);
