@@ -440,6 +440,12 @@ compete at egress 0 as one more source with P class. ``msg_info`` gives their
 length and data credits: a message is four dwords with none, an MSI write four
 or five dwords with one.
 
+The list chosen in one cycle still shows its old head in the next and is
+excluded from that choice. A source whose turn is not used up keeps it through
+that cycle even if it has no other candidate, and the arbiter then makes no
+choice and waits for the new head, so short TLPs get runs of the full weight.
+The wait needs both stream slots empty and a weight above one.
+
 A granted TLP consumes its credits through ``eg_consume_*`` in the grant
 cycle. Its words leave in order, and the last word's dword count is
 ``last_dwc``. An ``ACT_CPL_GEN`` TLP reads word 0 of its entry, shows it on
@@ -470,6 +476,11 @@ instead (four dwords with data, three without).
   change. The egress stream registers ``eg_drain_i[e]`` first, so it ends its
   current TLP one cycle later and the link status inputs stay off the read
   request path. A read issued in that cycle is ended like any other.
+* A TLP that the egress has started when the drain reaches it ends there with
+  no further word, and no poison word either. The words read before are
+  cleared in the first cycle of ``port_rst`` with the read stages, the output
+  FIFO and the downsizer. Nothing is read while the egress drains, so nothing
+  reaches the downsizer between that clear and the end of the drain.
 * An ``MRdLk`` granted from source 0 locks egress e to source 0 until an
   Unlock message from source 0 passes it.
 * At egress 0 an ``ACT_CONSUME`` head is popped, shown on ``consume_o`` for
@@ -635,11 +646,12 @@ held. A request that ends poisoned before its first beat has left still owns
 the mark on its first word, so it is held in the same way and released by its
 own pulse. A request that fails before its first word has left the output
 FIFO is released at once, because that word is dropped with its mark. Once the egress drains, held entries are relinked one per cycle, and a
-request being read whose first beat has not left is relinked as well instead
-of ending poisoned. At most ``out_fifo_words + 2`` entries are held.
+request being read whose first beat has not left is relinked as well. At most
+``out_fifo_words + 2`` entries are held.
 
 A request whose first beat was taken before the drain began is released as
-sent, or ends poisoned if it is still being read, and gets no completion.
+sent, also when the drain cuts it off while it is still being read, and gets
+no completion.
 The transmit edge of a port is closed from the first cycle of its drain, so
 no first beat is taken after the held entries start to be relinked.
 
