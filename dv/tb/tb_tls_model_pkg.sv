@@ -93,6 +93,10 @@ package tb_tls_model_pkg;
     tb_tlp replay_q[$];
     bit overflow_next;  // send the next TLP whatever the switch's credits, and count nothing
     bit stop_on_poison;  // hold tx_ready low from the first TLP that ends with tx_poison
+    int unsigned tx_stop_beat;  // hold tx_ready low before this beat of a TLP, zero for none
+    bit quick_train;  // the link comes up in the first cycle link_enable is set again
+    bit quick_hot_exit;  // the link leaves hot reset in the first cycle it is not driven
+    int unsigned hot_reset_mode;  // port 0: 0 hot_reset and its link state, 1 hot_reset, 2 state
 
     // published state
     bit link_up;
@@ -114,6 +118,11 @@ package tb_tls_model_pkg;
     longint unsigned rx_sample;  // cycle of that sample
     longint unsigned tx_offer_cycle;  // cycle the last TLP's first beat was first offered
     bit [31:0] tx_offer_head[3];  // its first three dwords
+    int unsigned tx_beats;  // beats of the TLP in transmission that the DLL has taken
+    bit tx_waiting;  // a transmit beat was offered and not taken in the last cycle
+    bit hot_reset_out;  // hot_reset_out of the switch in the last cycle
+    longint unsigned cond_last;  // last cycle the port's link showed a reset condition
+    longint unsigned core_rst_last;  // last cycle rst_ni was low
 
     // credits of the switch at this port
     int unsigned sw_values_seen;
@@ -166,6 +175,10 @@ package tb_tls_model_pkg;
       replay_hold = 0;
       overflow_next = 0;
       stop_on_poison = 0;
+      tx_stop_beat = 0;
+      quick_train = 0;
+      quick_hot_exit = 0;
+      hot_reset_mode = 0;
       link_up = 0;
       link_state = LINK_DOWN;
       fc_init_ready = 0;
@@ -184,6 +197,11 @@ package tb_tls_model_pkg;
       rx_sample = 0;
       tx_offer_cycle = 0;
       foreach (tx_offer_head[i]) tx_offer_head[i] = 0;
+      tx_beats = 0;
+      tx_waiting = 0;
+      hot_reset_out = 0;
+      cond_last = 0;
+      core_rst_last = 0;
       clear_switch_credits();
       rx_offered = 0;
       rx_taken = 0;

@@ -87,6 +87,7 @@ module tb_tls_port
   logic [3:0] tx_hold_count;
   logic tx_hold_sop;
   logic tx_hold_eop;
+  int unsigned tx_beat_count;  // beats of the current TLP taken
 
   // partner credits advertised to the switch
   bit my_init_sent[3];
@@ -100,6 +101,7 @@ module tb_tls_port
   tb_credit_return returns[$];
   logic prev_fc_init_ready;
   tb_credit_return fc_late[$];  // UpdateFC values still crossing the link, in order
+  bit link_reset_seen;  // the link or the whole DLL was reset since the last InitFC
 
   // link and power state
   int unsigned train_count;
@@ -297,6 +299,7 @@ module tb_tls_port
       if (ctl != null) ctl.tx_current = null;
       tx_hold = 0;
       tx_rate_acc = 0;
+      tx_beat_count = 0;
     end else if (ctl != null) begin
 
       if (trace && (tx_valid || rx_valid))
@@ -319,6 +322,11 @@ module tb_tls_port
             tx_poison,
             tx_data[31:0]
         );
+
+      // nothing is offered while the port is closed
+      if (tx_valid && (!fc_init_ready || port_in_reset()))
+        $fatal(1, "[%0d] port %0d: tx_valid with the port closed (fc_init_ready %0d, reset %0d, %s)",
+               cycle, PORT, fc_init_ready, port_in_reset(), tx_sop ? "tx_sop" : "no tx_sop");
 
       // handshake rules, which a reset of the port or of the whole switch ends
       if (tx_hold && !port_in_reset() && fc_init_ready) begin
@@ -356,6 +364,7 @@ module tb_tls_port
         tx_in = 0;
         tx_tlp = null;
         tx_offered = 0;
+        tx_beat_count = 0;
       end
 
       if (tx_valid && tx_ready) begin
@@ -367,7 +376,9 @@ module tb_tls_port
         if (tx_sop) begin
           tx_tlp = new();
           tx_in  = 1;
+          tx_beat_count = 0;
         end
+        tx_beat_count++;
         for (int i = 0; i < 8; i++) if (i < tx_dw_count) tx_tlp.dw.push_back(tx_data[32*i+:32]);
         if (tx_sop) partner_consume(tx_tlp);
         ctl.tx_current = tx_tlp;
@@ -375,6 +386,7 @@ module tb_tls_port
           ctl.tx_current = null;
           tx_in = 0;
           tx_offered = 0;
+          tx_beat_count = 0;
           if (tx_poison) begin
             ctl.poisoned_out++;
             if (ctl.stop_on_poison) ctl.ready_pct = 0;
@@ -405,14 +417,20 @@ module tb_tls_port
       tx_hold_sop = tx_sop;
       tx_hold_eop = tx_eop;
       ctl.tx_busy = tx_in || tx_offered;
+      ctl.tx_beats = tx_beat_count;
+      ctl.tx_waiting = tx_valid && !tx_ready;
       begin
-        bit slot = 1;
+        bit slot;
+        bit stop;
+        slot = 1;
+        stop = ctl.tx_stop_beat != 0 && tx_beat_count + 1 == ctl.tx_stop_beat;
         if (ctl.rate_den != 0) begin
           tx_rate_acc += ctl.rate_num;
           slot = (tx_rate_acc >= ctl.rate_den);
           if (slot) tx_rate_acc -= ctl.rate_den;
         end
-        tx_ready <= (link_state == 3'(LINK_L0)) && link_up && chance(ctl.ready_pct) && slot;
+        tx_ready <= (link_state == 3'(LINK_L0)) && link_up && chance(ctl.ready_pct) && slot &&
+            !stop;
       end
     end
   end
@@ -474,6 +492,7 @@ module tb_tls_port
       end
       init_step   = 0;
       my_infinite = 1;
+      link_reset_seen = 1;
       returns.delete();
       fc_late.delete();
       prev_fc_init_ready <= 1'b0;
@@ -513,9 +532,17 @@ module tb_tls_port
         end
       end
 
+      // A DLL starts flow control again only after its link was reset (down or hot reset) or
+      // the chip was reset. A port reset that the link never showed leaves the partner with
+      // its old credit state, so it sends no InitFC and the port cannot be used.
+      if (port_in_reset() || !core_rst_n) link_reset_seen = 1;
+      if (fc_init_ready && prev_fc_init_ready && init_step == 0 && !link_reset_seen)
+        $fatal(1, "[%0d] port %0d: fc_init_ready rose after a port reset %s", cycle, PORT,
+               "that the link never showed (no link down or hot reset), so no InitFC follows");
+
       fc_in_valid <= 1'b0;
       fc_in_init  <= 1'b0;
-      if (fc_init_ready && link_up && !port_in_reset() && init_step < 3) begin
+      if (fc_init_ready && link_up && !port_in_reset() && init_step < 3 && link_reset_seen) begin
         automatic int unsigned c = init_step;
         automatic int unsigned h = ctl.partner_infinite ? 0 : ctl.partner_hdr[c];
         automatic int unsigned d = ctl.partner_infinite ? 0 : ctl.partner_data[c];
@@ -531,6 +558,7 @@ module tb_tls_port
         my_used_data[c]  = 0;
         my_init_sent[c]  = 1;
         init_step++;
+        if (init_step == 3) link_reset_seen = 0;
       end else if (init_step == 3 && link_state == 3'(LINK_L0)) begin
         for (int c = 0; c < 3; c++) begin
           if (my_dirty[c]) begin
@@ -638,7 +666,10 @@ module tb_tls_port
     end else if (ctl != null) begin
       pm_accept <= 1'b0;
       pm_refuse <= 1'b0;
-      hot_reset <= (PORT == 0) && ctl.hot_reset_drive;
+      hot_reset <= (PORT == 0) && ctl.hot_reset_drive && ctl.hot_reset_mode != 2;
+      if (port_in_reset()) ctl.cond_last = cycle;
+      if (!core_rst_n) ctl.core_rst_last = cycle;
+      ctl.hot_reset_out = (PORT != 0) && hot_reset_out;
 
       if (trace && (pm_req != 0 || pm_exit || link_state != 3'(LINK_L0)))
         $display(
@@ -669,16 +700,17 @@ module tb_tls_port
       if (!ctl.link_enable) begin
         link_up <= 1'b0;
         link_state <= 3'(LINK_DOWN);
-        train_count = rand_range(4, 8);
+        train_count = ctl.quick_train ? 0 : rand_range(4, 8);
         pm_phase = PM_IDLE;
       end else if (!link_up) begin
         if (train_count == 0) begin
           link_up <= 1'b1;
           link_state <= 3'(LINK_L0);
         end else train_count--;
-      end else if ((PORT != 0 && hot_reset_out) || (PORT == 0 && ctl.hot_reset_drive)) begin
+      end else if ((PORT != 0 && hot_reset_out) ||
+                   (PORT == 0 && ctl.hot_reset_drive && ctl.hot_reset_mode != 1)) begin
         link_state <= 3'(LINK_HOT_RESET);
-        hot_count = rand_range(2, 6);
+        hot_count = ctl.quick_hot_exit ? 0 : rand_range(2, 6);
         pm_phase  = PM_IDLE;
       end else if (link_state == 3'(LINK_HOT_RESET)) begin
         if (hot_count == 0) link_state <= 3'(LINK_L0);
