@@ -265,6 +265,7 @@ package tb_tls_model_pkg;
     bit [7:0] captured_bus;
     bit [4:0] captured_dev;
     bit log_dw3_unknown;  // a TLP shorter than four dwords leaves the wire content there
+    bit [31:0] unknown[int];  // bits of sticky dwords that a whole-switch reset may have torn
 
     function new(int unsigned p);
       port = p;
@@ -376,7 +377,10 @@ package tb_tls_model_pkg;
     function void reset(bit with_sticky);
       bit [31:0] keep[int];
       for (int r = 65; r <= 74; r++) if (regs.exists(r)) keep[r] = regs[r];
-      if (with_sticky) log_dw3_unknown = 0;
+      if (with_sticky) begin
+        log_dw3_unknown = 0;
+        unknown.delete();
+      end
       regs.delete();
       for (int r = 0; r < 96; r++) regs[r] = reset_value(r);
       if (!with_sticky) foreach (keep[r]) regs[r] = keep[r];
@@ -512,6 +516,13 @@ package tb_tls_model_pkg;
     bit discarded;  // the source port reset before the answer left
   endclass
 
+  // MSI withdrawn before it was sent, and the answer to the write that withdrew it
+  class tb_msi_withdrawn;
+    int unsigned port;
+    longint unsigned withdraw_cycle;
+    tb_expect answer;  // null until the write's completion is predicted
+  endclass
+
   // Bridge registers as they were before one configuration write
   class tb_reg_state;
     longint unsigned write_cycle;  // cycle of the write's last beat at port 0
@@ -562,6 +573,7 @@ package tb_tls_model_pkg;
     bit link_prev[MAX_PORTS];  // link_up one cycle earlier, zero during the core reset
     bit msi_cond[MAX_PORTS];
     longint unsigned msis;
+    tb_msi_withdrawn msi_withdrawn[$];
     int dry_egress[$];  // egresses of the expectations a dry run made
     bit dry_other;  // the dry run also logged, collected or dropped something
     // Register state before each recent write, for TLPs entering downstream ports.
@@ -701,6 +713,7 @@ package tb_tls_model_pkg;
       ack_after.delete();
       history.delete();
       cut.delete();
+      msi_withdrawn.delete();
       for (int p = 0; p < NUM_PORTS; p++) begin
         port[p].abandoned_q.delete();
         reset_cycle[p] = 0;
@@ -714,6 +727,7 @@ package tb_tls_model_pkg;
       bit [31:0] value = bridge[p].regs.exists(r) ? bridge[p].regs[r] : 32'h0;
       mask = 32'hffff_ffff;
       if (r == 74 && bridge[p].log_dw3_unknown) mask = 32'h0;
+      if (bridge[p].unknown.exists(r)) mask &= ~bridge[p].unknown[r];
       if (r == 22) begin
         bit up_now = port[p].link_up;
         value[19:16] = up_now ? 4'h4 : 4'h0;
@@ -755,7 +769,54 @@ package tb_tls_model_pkg;
         e.optional = merged;
         msis++;
       end
+      if (!cond && msi_cond[p]) withdraw_msi(p);
       msi_cond[p] = cond;
+    endfunction
+
+    // WITHDRAWN MSI
+    // An MSI requested and not yet chosen is withdrawn when the AND of its terms falls. The
+    // switch may already have chosen it until the configuration write that made the AND fall
+    // has been answered, so until that completion has left port 0 the MSI may still appear.
+    function void withdraw_msi(int unsigned p);
+      tb_expect keep[$];
+      bit any = 0;
+      foreach (pend[0][i]) begin
+        tb_expect e = pend[0][i];
+        if (e.src == GEN_SRC && !e.seen && e.tlp.kind() == K_MWR &&
+            e.tlp.requester_id() == bridge_id(p))
+          any = 1;
+        else keep.push_back(e);
+      end
+      if (!any) return;
+      pend[0] = keep;
+      begin
+        tb_msi_withdrawn w = new();
+        w.port = p;
+        w.withdraw_cycle = cycle;
+        w.answer = null;
+        msi_withdrawn.push_back(w);
+      end
+      if (verbose) $display("[%0d] model: MSI of bridge %0d withdrawn", cycle, p);
+    endfunction
+
+    // An MSI of a bridge seen at port 0 with none due: accepted only while it may have been
+    // chosen before its withdrawal
+    function bit msi_late(tb_tlp t);
+      if (t.kind() != K_MWR || t.length() != 1) return 0;
+      foreach (msi_withdrawn[i]) begin
+        tb_msi_withdrawn w = msi_withdrawn[i];
+        if (t.requester_id() != bridge_id(w.port)) continue;
+        if (w.answer == null || !w.answer.seen) begin
+          msi_withdrawn.delete(i);
+          matched++;
+          return 1;
+        end
+        $display("  dwords:%s", t.dump());
+        $fatal(1, "[%0d] msi: port 0 sent %s, the MSI of bridge %0d withdrawn at cycle %0d, %s",
+               cycle, t.describe(), w.port, w.withdraw_cycle,
+               "after the completion of the write that withdrew it had left");
+      end
+      return 0;
     endfunction
 
     function tb_tlp msi_tlp(int unsigned p);
@@ -774,6 +835,19 @@ package tb_tls_model_pkg;
             e.tlp.requester_id() == bridge_id(p))
           e.tlp = msi_tlp(p);
       end
+    endfunction
+
+    // STICKY REGISTERS ACROSS A WHOLE-SWITCH RESET
+    // A reset whose condition meets a logging or a write may keep the old or the new content,
+    // so a test marks the dwords unknown, reads them back after the reset and adopts them.
+    function void forget_sticky(int unsigned p, int r);
+      bridge[p].unknown[r] = 32'hffff_ffff;
+    endfunction
+
+    function void adopt_sticky(int unsigned p, int r, bit [31:0] value);
+      bridge[p].regs[r] = value;
+      bridge[p].unknown.delete(r);
+      if (r == 74) bridge[p].log_dw3_unknown = 0;
     endfunction
 
     // ERROR LOGGING
@@ -1174,7 +1248,8 @@ package tb_tls_model_pkg;
         write_cycle = t.sop_cycle;
         cfg_write(func, r, t.first_be(), byte_swap(t.data(0)));
         c = switch_cpl(t, 0, STATUS_SC, 0, 0, func);
-        void'(expect_tlp(c, 0, GEN_SRC, t, 0));
+        e = expect_tlp(c, 0, GEN_SRC, t, 0);
+        foreach (msi_withdrawn[i]) if (msi_withdrawn[i].answer == null) msi_withdrawn[i].answer = e;
       end else begin
         value = cfg_read(func, r, mask);
         c = switch_cpl(t, 0, STATUS_SC, 1, byte_swap(value), func);
@@ -1921,6 +1996,7 @@ package tb_tls_model_pkg;
         $fatal(1, "[%0d] ordering: port %0d sent %s from port %0d ahead of an earlier TLP", cycle,
                egress, t.describe(), e.src);
       end
+      if (found < 0 && egress == 0 && msi_late(t)) return;
       if (found < 0) begin
         foreach (stale[egress][i])
         if (tlp_match(stale[egress][i], t))
