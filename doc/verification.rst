@@ -32,7 +32,23 @@ The link BFM can also pace a port at its link rate (63 of every 68 cycles
 carry a beat, which is 126 of 136 Gb/s upstream and 63 of 68 Gb/s
 downstream), stop a TLP before a chosen beat, send a corrupted first copy of
 a TLP that ends with the RX error flag, and hold every UpdateFC of the switch
-for a number of cycles before the sender sees it.
+for a number of cycles before the sender sees it. For the reset timing tests
+it can stop ``tx_ready`` before a chosen beat, bring a link up or out of hot
+reset in the first cycle it is allowed, and drive ``hot_reset`` and the hot
+reset link state of port 0 apart.
+
+As a real DLL does, the link BFM sends InitFC values again only after its link
+has been down or in hot reset, or after ``rst_ni``. A port reset that the link
+never showed fails the test once ``fc_init_ready`` has been high for a cycle.
+The BFM also fails in any cycle in which ``tx_valid`` is high while
+``fc_init_ready`` is low or the port is in reset.
+
+The model withdraws a waiting MSI when the AND of its terms falls. Until the
+completion of the configuration write that made it fall has left port 0, the
+switch may already have chosen the MSI, so it is accepted until then and is
+an error afterwards. Tests that reset the switch while an error is logged or
+a sticky register is written have the model forget those dwords and adopt
+what they read back after the reset.
 
 The model keeps the bridge registers as they were before each recent
 configuration write. A TLP entering a downstream port is routed with the
@@ -528,6 +544,39 @@ review_open_drain        short writes to port 2 from every other port before,
                          arriving, nothing taken before the drop reaches the new
                          device, everything taken after the rise arrives, and
                          each source's writes arrive in order
+reset_drop_tail          a 64-dword write from port 0 stalls at the last port's
+                         DLL under one of its first four beats for 1 to 3
+                         cycles, then that link is down for 1 to 12 cycles and
+                         returns in L0 with ``tx_ready`` high. The port must
+                         offer nothing while it is closed, every TLP must start
+                         with ``tx_sop``, and nothing of the cut write may
+                         reach the new device
+msi_withdraw             bridge 1's MSI waits for port 0's posted credits, then
+                         MSI Enable, Bus Master Enable, D0, MSI Enable with the
+                         address, or the whole bridge by the upstream Secondary
+                         Bus Reset is cleared, one per round. No memory write
+                         with a bridge's ID may follow once the credits return
+reset_up_hot_below       the upstream link down for 1 to 20 cycles with every
+                         downstream link up: each downstream port must show
+                         ``hot_reset_out`` before it opens again and within 40
+                         cycles of the link's return, then traffic both ways
+reset_aer_tear           hot reset and an upstream link drop from one cycle
+                         before to 20 cycles after the last beat of a
+                         malformed write at a downstream port or port 0, or of
+                         a write to the Uncorrectable Error Mask. The sticky
+                         registers must hold the old or the new content whole,
+                         and the sweep fails unless it saw both
+reset_open_cycle         a beat held at every port across the end of ``rst_ni``,
+                         ``hot_reset``, upstream ``link_up`` low and the hot
+                         reset link state, two rounds each. The cycle of each
+                         port's first beat is printed and compared with the
+                         figures of the interface specification (Resets)
+wrr_runs                 port 0 stalled for 400 cycles while every downstream
+                         port queues 50 writes of 1 to 4 dwords, under weights
+                         3, 3, 4, 2 (N = 4), 3, 5, 1, 1, 1, 2, 1, 1 (N = 8) and
+                         1, 6 (N = 2). While every source has writes, the
+                         sources must leave in runs of their weights in
+                         round-robin order
 =======================  ==========================================================
 
 Each reset test sends a request in the first cycle the port accepts after
@@ -602,7 +651,8 @@ Smoke, enumeration and random traffic also run with eight downstream ports
 and with 128-byte and 512-byte payloads. With eight downstream ports the
 list also runs ``throughput``, ``wake_traffic``, ``wake_up_link``,
 ``pme_ack_link``, ``pme_join_answer``, ``fail_bcast_early``,
-``bcast_poison`` and ``reset_rx_drain``. ``reset_held_route``,
+``bcast_poison``, ``reset_rx_drain``, ``reset_up_hot_below``,
+``reset_open_cycle`` and ``wrr_runs``. ``reset_held_route``,
 ``reset_held_peer``, ``reset_held_more``, ``reset_held_upsize``,
 ``review_window_wait``, ``review_exit_routed`` and ``review_init_wait`` run
 only with eight downstream ports, where their case exists.

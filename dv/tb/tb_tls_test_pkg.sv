@@ -1307,6 +1307,7 @@ package tb_tls_test_pkg;
       mem_read(0, root.req, bar0[1] + 64'h80, 32);
     endtask
 
+    `include "tb_tls_tests_fixes_b.svh"
     `include "tb_tls_tests_errors.svh"
     `include "tb_tls_tests_core.svh"
     `include "tb_tls_tests_pme.svh"
@@ -1323,6 +1324,7 @@ package tb_tls_test_pkg;
       wait_cycles(3);
       // partner credits are advertised at link up, so finite ones are chosen before reset
       case (test_name)
+        "msi_withdraw": fixes_b_pre_reset();
         "random", "power_refuse", "power_retry": random_knobs(1);
         "intx_pulse", "intx_reset", "err_merge", "intx_burst":
         model.port[0].set_partner_credits(4, 64, 4, 4, 8, 128);
@@ -1354,6 +1356,12 @@ package tb_tls_test_pkg;
       reset_dut();
       case (test_name)
         "smoke": test_smoke();
+        "reset_drop_tail": test_reset_drop_tail();
+        "msi_withdraw": test_msi_withdraw();
+        "reset_up_hot_below": test_reset_up_hot_below();
+        "reset_aer_tear": test_reset_aer_tear();
+        "reset_open_cycle": test_reset_open_cycle();
+        "wrr_runs": test_wrr_runs();
         "enum": test_enum();
         "mem_down": test_mem_down();
         "mem_up": test_mem_up();
