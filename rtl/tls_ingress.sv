@@ -783,6 +783,10 @@ module tls_ingress
   assert property (@(posedge clk_i) disable iff (!rst_ni) cfg_wait_q |-> !s1_valid_q && !s2_valid_q)
   else $error("tls_ingress: word decoded behind a pending configuration write");
 
+  a_cfg_issue_fenced :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cfg_issue |-> s2_decoded_q.cfg_fence)
+  else $error("tls_ingress: configuration access for a word that raised no fence");
+
   a_complete_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(complete_count_q) <= PIPE_DEPTH)
   else $error("tls_ingress: more last words counted than the pipeline holds");

@@ -163,29 +163,33 @@ module tls_ingress_route
 
   assign cfg_routed = is_cfg0 || is_cfg1;
 
+  // Only a configuration request carries a configuration address in dword 2, so other types
+  // skip this decode whatever their address or ID compares.
   always_comb begin
     cfg_target = '0;
     cfg_unsupported = 1'b0;
     cfg_switch = 1'b0;
     cfg_convert = 1'b0;
     cfg_func = '0;
-    if (PORT != 0) begin
-      cfg_unsupported = 1'b1;
-    end else if (is_cfg0) begin
-      cfg_switch = (dw2_i.function_num == '0);
-      cfg_unsupported = !cfg_switch;
-    end else if (bus_sec_hit_i[0]) begin
-      cfg_switch = (32'(dw2_i.device) < CFG.num_dsp) && (dw2_i.function_num == '0);
-      cfg_unsupported = !cfg_switch;
-      cfg_func = tls_port_t'(dw2_i.device) + tls_port_t'(1);
-    end else if ((bus_sec_hit_i & DOWN) != '0) begin
-      cfg_target = lowest(bus_sec_hit_i & DOWN);
-      cfg_convert = 1'b1;
-      cfg_unsupported = (dw2_i.device != '0);
-    end else if (id_claim != '0) begin
-      cfg_target = lowest(id_claim);
-    end else begin
-      cfg_unsupported = 1'b1;
+    if (cfg_routed) begin
+      if (PORT != 0) begin
+        cfg_unsupported = 1'b1;
+      end else if (is_cfg0) begin
+        cfg_switch = (dw2_i.function_num == '0);
+        cfg_unsupported = !cfg_switch;
+      end else if (bus_sec_hit_i[0]) begin
+        cfg_switch = (32'(dw2_i.device) < CFG.num_dsp) && (dw2_i.function_num == '0);
+        cfg_unsupported = !cfg_switch;
+        cfg_func = tls_port_t'(dw2_i.device) + tls_port_t'(1);
+      end else if ((bus_sec_hit_i & DOWN) != '0) begin
+        cfg_target = lowest(bus_sec_hit_i & DOWN);
+        cfg_convert = 1'b1;
+        cfg_unsupported = (dw2_i.device != '0);
+      end else if (id_claim != '0) begin
+        cfg_target = lowest(id_claim);
+      end else begin
+        cfg_unsupported = 1'b1;
+      end
     end
   end
 
@@ -340,6 +344,16 @@ module tls_ingress_route
       a_drop_no_mask :
       assert final (egress_mask_o == '0)
       else $error("tls_ingress_route: dropped TLP with an egress mask");
+    end
+    if (cfg_access_o || (cfg_func_o != '0)) begin
+      a_cfg_type :
+      assert final (cfg_routed)
+      else $error("tls_ingress_route: configuration decode of Type %b", dw0_i.tlp_type);
+    end
+    if (convert_o) begin
+      a_convert_type1 :
+      assert final (is_cfg1)
+      else $error("tls_ingress_route: conversion of Type %b", dw0_i.tlp_type);
     end
     if (cfg_access_o) begin
       a_cfg_upstream :
