@@ -220,8 +220,8 @@ from port 0, hits Bp          to port p, if B0 and Bp have Memory Space (I/O
 from port 0, hits no Bp       UR
 from port s, Bus Master off   UR
 from port s, hits peer Bp     to port p (Bp Memory Space Enable needed, else
-                              UR), or to port 0 when P2P request redirect is
-                              set at Bs
+                              UR). With P2P request redirect set at Bs, to
+                              port 0 if B0 has Bus Master Enable set, else UR
 from port s, hits Bs          UR
 from port s, inside B0's      UR
 windows, hits no Bp

@@ -111,7 +111,8 @@ module tls_ingress_route
       addr_unsupported = 1'b1;
     end else if (addr_peer != '0) begin
       addr_target = route_i[PORT].acs_req_redirect ? UP : lowest(addr_claim & ~SELF);
-      addr_unsupported = !route_i[PORT].acs_req_redirect && ((addr_claim & ~SELF) == '0);
+      addr_unsupported = route_i[PORT].acs_req_redirect ? !route_i[0].bus_master :
+          ((addr_claim & ~SELF) == '0);
     end else if (addr_hit[PORT] || addr_hit[0] || !route_i[0].bus_master) begin
       addr_unsupported = 1'b1;
     end else begin
@@ -119,7 +120,7 @@ module tls_ingress_route
     end
 
     // Requests into or through a bridge in D3hot are not forwarded.
-    if (addr_request && (d3hot[PORT] || ((addr_target & d3hot & DOWN) != '0))) begin
+    if (addr_request && (d3hot[PORT] || ((addr_target & d3hot) != '0))) begin
       addr_unsupported = 1'b1;
     end
   end
