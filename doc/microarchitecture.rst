@@ -112,9 +112,14 @@ ACT_CONSUME     stored and linked at its last word, only without ``fail``
 ACT_DROP        never stored, its credits are returned at its last word
 ==============  ====================================================================
 
-A PME_Turn_Off whose word 0 is not its last word has the wrong length, and the
-buffer handles it as ``ACT_DROP``, so its link never opens a PME_TO_Ack
-collection that an unlink could not take back. A TLP that ends with ``rx_err``
+A PME_Turn_Off or Unlock whose header gives one word but whose word 0 is not
+its last word has the wrong length. The buffer handles it as ``ACT_DROP``,
+because an egress acts on its link or grant in a way an unlink could not take
+back. One whose Length gives data is a broadcast like any other. For a
+PME_Turn_Off longer than word 0 the buffer clears ``info.turn_off`` in its
+link, so the link opens no PME_TO_Ack collection. An Unlock with data keeps
+``info.unlock``, so it releases the lock when an egress grants it, also when
+it then fails and the egress nullifies it. A TLP that ends with ``rx_err``
 returns no credits and is taken back out of the received count. A TLP that ends without ``rx_err`` returns its credits when it
 is released. Error logging is also deferred to the last word: ``err_o`` of the
 ingress fires on the last word of a TLP whose descriptor has an error and
@@ -810,7 +815,8 @@ affected. If the port resets again, its next marker answers the copy.
 Some PME_Turn_Off messages set nothing at all. A malformed one is dropped
 with an error and has no ``info.turn_off``, and one beyond the advertised
 credits is never stored or linked. One whose word 0 is not its last word
-has the wrong length and is dropped at word 0 without a link. A one-word one
+is linked without ``info.turn_off``, as a plain broadcast, or dropped at word
+0 without a link when its header gives one word. A one-word one
 that ends with ``rx_err`` or the wrong length is never linked, and the replay
 of the first is linked when it arrives.
 

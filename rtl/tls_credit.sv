@@ -93,6 +93,7 @@ module tls_credit
   logic sop_store;
   logic sop_room;
   logic [NEED_W-1:0] sop_need;
+  tls_qinfo_t sop_info;
   tls_mask_t sop_mask;
   logic chunk_wait;
   logic chk_ok;
@@ -132,12 +133,19 @@ module tls_credit
       NEED_W'(in_desc_i.info.nwords >> 1);
   assign sop_room = entry_avail && (chunk_room >= ROOM_W'(sop_need));
 
+  // A PME_Turn_Off longer than word 0 is broadcast as a plain message and opens no collection,
+  // because it is linked before its last word can fail and no unlink takes back an owed answer.
+  always_comb begin
+    sop_info = in_desc_i.info;
+    sop_info.turn_off = in_desc_i.info.turn_off && in_word_i.eop;
+  end
+
   // A PME_Turn_Off copy is queued only for ports still live when it is taken. Routing may have
   // seen a port live many cycles earlier, and a copy queued after its reset would reach the new
   // device with no answer owed for it.
   always_comb begin
     sop_mask = in_desc_i.egress_mask;
-    if (in_desc_i.info.turn_off) begin
+    if (sop_info.turn_off) begin
       sop_mask[NUM_PORTS-1:0] = in_desc_i.egress_mask[NUM_PORTS-1:0] & port_live_i;
     end
   end
@@ -151,10 +159,12 @@ module tls_credit
   assign word_fire = in_valid_i && in_ready_o;
   assign sop_fire = word_fire && in_word_i.sop;
   assign eop_fire = word_fire && in_word_i.eop;
-  // A PME_Turn_Off or Unlock is one word, so a longer one has the wrong length. It is dropped
-  // at word 0, because an egress acts on its link or grant in a way no unlink takes back.
+  // A PME_Turn_Off or Unlock whose header gives one word but which arrives longer has the wrong
+  // length. It is dropped at word 0, because an egress acts on its link or grant in a way no
+  // unlink takes back. One whose Length gives data is broadcast whole.
   assign sop_drop = (in_desc_i.info.action == ACT_DROP) ||
-      ((in_desc_i.info.turn_off || in_desc_i.info.unlock) && !in_word_i.eop);
+      ((in_desc_i.info.turn_off || in_desc_i.info.unlock) && !in_word_i.eop &&
+       (in_desc_i.info.nwords == tls_widx_t'(1)));
   assign sop_ovf = !chk_ok;
   assign sop_store = !sop_drop && !sop_ovf;
   assign entry_take = sop_fire && sop_store;
@@ -168,7 +178,7 @@ module tls_credit
       tlp_drop    = sop_drop;
       tlp_entry   = entry_next;
       tlp_mask    = sop_mask;
-      tlp_info    = in_desc_i.info;
+      tlp_info    = sop_info;
       tlp_cls     = in_desc_i.rx_cls;
       tlp_dcred   = in_desc_i.rx_dcred;
       tlp_hdr_log = in_word_i.data[127:0];
@@ -227,7 +237,7 @@ module tls_credit
       cur_drop_q    <= sop_drop;
       cur_entry_q   <= entry_next;
       cur_mask_q    <= sop_mask;
-      cur_info_q    <= in_desc_i.info;
+      cur_info_q    <= sop_info;
       cur_cls_q     <= in_desc_i.rx_cls;
       cur_dcred_q   <= in_desc_i.rx_dcred;
     end

@@ -210,6 +210,7 @@ module tb_tls_credit_bench
   class tlp_c;
     int unsigned id;
     tls_desc_t desc;
+    tls_desc_t sent_desc;  // as presented at word 0, before the expected changes
     tls_word_t words[$];  // words to send, fewer or more than nwords when the length is wrong
     bit fail;
     bit rx_err;
@@ -234,7 +235,7 @@ module tb_tls_credit_bench
       tlp_c t;
       t = new();
       t.id = new_id;
-      t.desc = desc;
+      t.desc = sent_desc;
       // The replay is whole, even when the discarded copy was cut short or ran long.
       for (int unsigned k = 0; k < desc.info.nwords; k++) begin
         t.words.push_back((k < words.size()) ? words[k] : words[0] ^ tls_word_t'(k));
@@ -1057,6 +1058,16 @@ module tb_tls_credit_bench
       if (in_word.data != t.words[cur_idx]) fail_now("bench framing");
       c = int'(t.desc.rx_cls);
       if (cur_idx == 0) begin
+        t.sent_desc = t.desc;
+        // A PME_Turn_Off or Unlock whose header gives one word but which arrives longer has
+        // the wrong length and is dropped.
+        t.ovf = !fits(t);
+        t.counted = !t.ovf;
+        t.stored = t.counted && (t.desc.info.action != ACT_DROP) &&
+            !((t.desc.info.turn_off || t.desc.info.unlock) && !in_word.eop &&
+              t.desc.info.nwords == 1);
+        // A PME_Turn_Off longer than its first word is linked as a plain message.
+        if (!in_word.eop) t.desc.info.turn_off = 1'b0;
         // A PME_Turn_Off copy goes only to the ports live when its first word is taken.
         if (t.desc.info.turn_off) begin
           for (int e = 0; e < NUM_PORTS; e++) begin
@@ -1068,11 +1079,6 @@ module tb_tls_credit_bench
         end
         t.started = 1'b1;
         t.epoch = n_port_rst;
-        t.ovf = !fits(t);
-        t.counted = !t.ovf;
-        // A PME_Turn_Off or Unlock longer than one word has the wrong length and is dropped.
-        t.stored = t.counted && (t.desc.info.action != ACT_DROP) &&
-            !((t.desc.info.turn_off || t.desc.info.unlock) && !in_word.eop);
         if (t.counted) begin
           cc_hdr[c]  = cc_hdr[c] + 1'b1;
           cc_data[c] = cc_data[c] + DCRED_W'(t.desc.rx_dcred);
@@ -1745,7 +1751,7 @@ module tb_tls_credit_bench
   // after the reset ends.
   task automatic port_reset(int unsigned cycles);
     int unsigned owed_cycles;
-    owed_cycles = pct(50) ? 1 + rnd(60) : 0;
+    owed_cycles = pct(50) ? 1 + rnd(200) : 0;
     @(negedge clk_i);
     rst_begin = 1'b1;
     @(negedge clk_i);
