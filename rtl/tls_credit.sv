@@ -657,6 +657,11 @@ module tls_credit
   a_hold_blocks_input :
   assert property (@(posedge clk_i) disable iff (!rst_ni) store_hold |-> !in_ready_o);
 
+  a_turn_off_one_word :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || port_rst_i)
+      word_fire && tlp_info.turn_off |-> in_word_i.sop && in_word_i.eop)
+  else $error("tls_credit: PME_Turn_Off flag on a TLP longer than one word");
+
   a_marker_alone :
   assert property (@(posedge clk_i) disable iff (!rst_ni) marker_link |-> !link_input && !input_fin);
 
