@@ -1080,8 +1080,10 @@ package tb_tls_model_pkg;
       end
       p = window_port(t, s);
       if (p != 0) begin
+        // A redirected request crosses the upstream bridge, so that bridge's D3hot and Bus
+        // Master Enable apply to it as to any request for port 0
         if (bridge[s].acs_req_redirect()) begin
-          if (bridge[0].d3hot()) answer(t, s, E_UR);
+          if (!bridge[0].bus_master() || bridge[0].d3hot()) answer(t, s, E_UR);
           else forward(t, 0);
         end else if (!space_en(t, p) || bridge[p].d3hot()) answer(t, s, E_UR);
         else forward(t, p);
@@ -1219,25 +1221,27 @@ package tb_tls_model_pkg;
           else begin
             bit any = 0;
             bit collecting = ack_pending;
-            if (code == CODE_PME_TURN_OFF && collecting && !dry) begin
+            // A PME_Turn_Off longer than the first 256 bits is broadcast but opens no collection
+            bit collect = (code == CODE_PME_TURN_OFF) && t.dw.size() <= 8;
+            if (collect && collecting && !dry) begin
               join_cycle = cycle;
               for (int p = 1; p < NUM_PORTS; p++) join_owed[p] = ack_owed[p];
             end
             for (int p = 1; p < NUM_PORTS; p++) begin
-              bit unsure = (code == CODE_PME_TURN_OFF) && copy_may_meet_either(p, t);
+              bit unsure = collect && copy_may_meet_either(p, t);
               if (port_live(p) || unsure) begin
                 tb_expect c = expect_tlp(t.copy(), p, 0, t, 0);
-                if (code == CODE_PME_TURN_OFF && unsure) begin
+                if (collect && unsure) begin
                   c.optional = 1;
                   copy_unsure[p] = c;
-                end else if (code == CODE_PME_TURN_OFF) begin
+                end else if (collect) begin
                   ack_owed[p] = 1;
                   any = 1;
                 end
               end
             end
             // with no port owing, an outstanding collection answers this one as well
-            if (code == CODE_PME_TURN_OFF) begin
+            if (collect) begin
               ack_pending = 1;
               if (!any && !collecting) send_ack(GEN_SRC);
               else if (!collecting && ack_last != null && cycle <= ack_cycle + PME_RACE_WINDOW)
