@@ -528,6 +528,37 @@ review_open_drain        short writes to port 2 from every other port before,
                          arriving, nothing taken before the drop reaches the new
                          device, everything taken after the rise arrives, and
                          each source's writes arrive in order
+cfg_decode_type          Swap AtomicOps, MRdLk, writes and reads from port 0 in
+                         downstream windows placed so that dword 2 reads as a
+                         Type 1 target of a bridge or of device 0 or 1 behind
+                         one, and CplD and CplDLk to the endpoints' IDs. Each
+                         leaves unchanged, and no Cache Line Size changes
+cfg_decode_hole          writes, reads (3- and 4-dword headers), ID-routed
+                         messages and completions from port 0 whose dword 2
+                         reads as a target on the upstream bridge's secondary
+                         bus, outside every window: UR and unexpected
+                         completion at bridge 0, and no Cache Line Size changes
+cfg_decode_reset         right after reset, with every bus number 0, vendor
+                         broadcasts with dword 2 zero reach every downstream
+                         port, and a write, a read, an ID-routed message and a
+                         completion there change no register
+pme_ack_code             every device answers PME_Turn_Off with code 0x1B, and
+                         port 0 sends one PME_TO_Ack with code 0x1B and the
+                         upstream bridge's ID within 600 cycles. Answers with
+                         code 0x1A are logged as UR and answer nothing
+d3hot_upstream           the upstream bridge in D3hot: memory and I/O requests
+                         from every downstream port to the host and a read from
+                         the root get UR, while PM_PME, completions and peer
+                         requests pass, and in D0 the same requests pass
+acs_redirect_bme         P2P request redirect at each downstream bridge in turn
+                         with the upstream bridge's Bus Master Enable clear: a
+                         redirected peer read gets UR and a write is logged,
+                         while peer requests of other ports pass
+turn_off_long            a PME_Turn_Off of ten dwords reaches every downstream
+                         port, and no PME_TO_Ack follows within 600 cycles,
+                         with the devices silent or answering. Unlock with one
+                         and six data dwords frees a locked egress, nothing is
+                         logged, and a standard PME_Turn_Off is answered once
 =======================  ==========================================================
 
 Each reset test sends a request in the first cycle the port accepts after
@@ -592,6 +623,11 @@ so it accepts both outcomes near them:
 The wake tests print the worst cycle count of each case against the bounds
 of the specification (Power management, Wake and exit).
 
+The specification gives no cycle count from the last answer to the
+PME_TO_Ack, so ``pme_ack_code`` and ``turn_off_long`` allow 600 cycles, many
+times what the copies, the answers and the switch's own message need under
+the testbench's backpressure. ``pme_ack_code`` prints the cycles it saw.
+
 ``dv/tests/cases/regression.list`` gives the seeds and builds of every run.
 ``scripts/regress.py`` fails on a list without runs or with a run listed
 twice. It also fails on an entry of ``dv/tests/cases/known_failures.list``
@@ -602,7 +638,8 @@ Smoke, enumeration and random traffic also run with eight downstream ports
 and with 128-byte and 512-byte payloads. With eight downstream ports the
 list also runs ``throughput``, ``wake_traffic``, ``wake_up_link``,
 ``pme_ack_link``, ``pme_join_answer``, ``fail_bcast_early``,
-``bcast_poison`` and ``reset_rx_drain``. ``reset_held_route``,
+``bcast_poison``, ``reset_rx_drain``, ``cfg_decode_type``,
+``cfg_decode_reset`` and ``turn_off_long``. ``reset_held_route``,
 ``reset_held_peer``, ``reset_held_more``, ``reset_held_upsize``,
 ``review_window_wait``, ``review_exit_routed`` and ``review_init_wait`` run
 only with eight downstream ports, where their case exists.

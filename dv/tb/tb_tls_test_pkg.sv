@@ -1318,6 +1318,7 @@ package tb_tls_test_pkg;
     `include "tb_tls_tests_review_c.svh"
     `include "tb_tls_tests_review_b.svh"
     `include "tb_tls_tests_review_a.svh"
+    `include "tb_tls_tests_fixes_a.svh"
 
     task run();
       wait_cycles(3);
@@ -1472,6 +1473,13 @@ package tb_tls_test_pkg;
         "review_exit_routed": test_review_exit_routed();
         "review_init_wait": test_review_init_wait();
         "review_open_drain": test_review_open_drain();
+        "cfg_decode_type": test_cfg_decode_type();
+        "cfg_decode_hole": test_cfg_decode_hole();
+        "cfg_decode_reset": test_cfg_decode_reset();
+        "pme_ack_code": test_pme_ack_code();
+        "d3hot_upstream": test_d3hot_upstream();
+        "acs_redirect_bme": test_acs_redirect_bme();
+        "turn_off_long": test_turn_off_long();
         default: $fatal(1, "no test named %s", test_name);
       endcase
       finish_test();
