@@ -18,6 +18,9 @@ TYPE_CPL = 0x0A
 TYPE_CPL_LOCKED = 0x0B
 TYPE_MSG_MASK = 0x18
 TYPE_MSG = 0x10
+# cocotbext-pcie has 0x1A for PME_TO_Ack, where the PCI Express Base Specification has 0x1B
+MSG_CODES_TO_SWITCH = {0x1A: 0x1B}
+MSG_CODES_TO_MODEL = {0x1B: 0x1A}
 
 # Data and dword-count widths are filled in per port group
 INPUT_FIELDS = {
@@ -88,6 +91,14 @@ def tlp_class(dword0):
     if has_data:
         data_credits = ((length or 1024) + 3) // 4
     return cls, data_credits
+
+
+def translate_message_code(dwords, codes):
+    """Swap the message code of a message TLP, given as dwords, where the two sides differ."""
+    if ((dwords[0] >> 24) & TYPE_MSG_MASK) == TYPE_MSG:
+        code = dwords[1] & 0xFF
+        if code in codes:
+            dwords[1] = (dwords[1] & ~0xFF) | codes[code]
 
 
 def tlp_size_dw(dword0):
@@ -259,6 +270,7 @@ class SwitchLink:
         used[1] = (used[1] + tlp.get_data_credits()) % DATA_MODULUS
         packed = tlp.pack()
         dwords = [int.from_bytes(packed[k : k + 4], "big") for k in range(0, len(packed), 4)]
+        translate_message_code(dwords, MSG_CODES_TO_SWITCH)
         for first in range(0, len(dwords), self.beat_dw):
             chunk = dwords[first : first + self.beat_dw]
             data = 0
@@ -312,6 +324,7 @@ class SwitchLink:
             return
         if ((dwords[0] >> 24) & TYPE_MSG_MASK) == TYPE_MSG:
             # The package has no message TLPs, so messages are kept here
+            translate_message_code(dwords, MSG_CODES_TO_MODEL)
             self.messages.append(dwords)
             self.log.info("port %d: message %s", self.number, [hex(d) for d in dwords[:4]])
             self._return_credits(cls, data_credits)
