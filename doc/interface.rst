@@ -120,6 +120,12 @@ was sent to has read it out of the buffer into its output FIFO, or has
 dropped it. That is at the latest when the DLL takes its last beat, and can
 be earlier, while the TLP still waits in an output FIFO for ``tx_ready``.
 
+A received TLP takes one header credit and, when Fmt bit 1 is set,
+ceil(Length/4) data credits, and it returns the same. This holds for every
+Fmt and Type, reserved ones included. Completion types take Cpl credits.
+Messages take P credits, and so does any other type with data except I/O,
+configuration and AtomicOp requests. Every other TLP takes NP credits.
+
 ============  ==============  ===============
 Credits       Upstream port   Downstream port
 ============  ==============  ===============
@@ -154,12 +160,14 @@ a TLP while the buffer has room. The guarantee on ``rx_ready`` below leaves
 this wait out.
 
 The buffer of each port is sized so that every mix of TLPs within the
-advertised credits fits, together with four TLPs discarded for ``rx_err``
-that egresses had already chosen to send when the failure became known. ``rx_ready`` is therefore never low at the first beat of a TLP
-that fits the credits while at most four such TLPs are held. A non-posted
-request among them that an egress has begun to offer is held until its first
-beat has left that egress, so while links stall more than four can be held,
-and a TLP can then wait inside the port for those links.
+advertised credits fits, together with four TLPs discarded for ``rx_err`` that
+egresses had already chosen to send when the failure became known.
+``rx_ready`` is therefore never low at the first beat of a TLP that fits the
+credits while at most four such TLPs are held. This holds while the DLL
+delivers TLPs no faster than its link carries them, counting each TLP's
+framing. A non-posted request among them that an egress has begun to offer is
+held until its first beat has left that egress, so while links stall more than
+four can be held, and a TLP can then wait inside the port for those links.
 
 =====================  =========  =========  =========
 Buffer per port        MPS 128    MPS 256    MPS 512
@@ -183,11 +191,12 @@ answered by nothing). A TLP that ends with ``rx_err`` is discarded silently and 
 not count against the credits, because the DLL replays it.
 
 The DLL delivers the partner's InitFC values with ``fc_in_init`` set, one per
-type, after each link up, and UpdateFC values afterwards. An InitFC value of
-zero means infinite credits, for the header and data values separately. The
-switch transmits a TLP only when the partner shows enough credits of its type:
-one header credit and ceil(Length/4) data credits for a TLP with data. It
-transmits nothing of a type whose InitFC it has not received.
+type, after each link up and each time ``fc_init_ready`` rises, and UpdateFC
+values afterwards. An InitFC value of zero means infinite credits, for the
+header and data values separately. The switch transmits a TLP only when the
+partner shows enough credits of its type: one header credit and ceil(Length/4)
+data credits for a TLP with data. It transmits nothing of a type whose InitFC
+it has not received.
 
 Link power
 ~~~~~~~~~~
@@ -207,7 +216,10 @@ Every rule below reads the bridge registers as they are when the TLP is
 decoded. B0 is the upstream bridge and Bp the bridge of downstream port p. A
 memory address hits Bp when it lies inside Bp's memory window or its 64-bit
 prefetchable window, and a window is empty when its base is above its limit.
-I/O addresses use the I/O windows.
+I/O addresses use the I/O windows. Where several downstream bridges match one
+row of the tables below, the TLP goes to the lowest-numbered of their ports.
+For memory and I/O requests only bridges with Memory Space (I/O Space) Enable
+set match.
 
 Memory, AtomicOp and I/O requests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -231,10 +243,10 @@ from port s, anything else    to port 0, if B0 has Bus Master Enable set, else
 
 MRdLk from port 0 is routed as a memory read and locks the egress it is sent
 to until an Unlock message from port 0 passes that egress. While locked, the
-egress sends only TLPs from port 0. MRdLk from a downstream port is UR.
-Completions that the switch builds for requests from a locked port, and
-messages it generates for that port, wait until the Unlock has passed the
-egress.
+egress sends only TLPs from port 0. A reset of the port clears the lock of its
+egress. MRdLk from a downstream port is UR. Completions that the switch builds
+for requests from a locked port, and messages it generates for that port, wait
+until the Unlock has passed the egress.
 
 Configuration requests
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -261,8 +273,9 @@ A Type 0 configuration write captures the upstream bridge's bus and device
 numbers from the request's target ID. Register bits 7 to 0 are the first byte
 of a configuration data dword, so they sit in bits 31 to 24 of that dword on
 the port, and First BE bit 0 enables them. A poisoned configuration write to
-the switch is not applied and gets a UR completion. A configuration write to the switch is
-applied before any later TLP from port 0 is routed.
+the switch is not applied, gets a UR completion and is logged as Poisoned TLP
+Received. A configuration write to the switch is applied before any later TLP
+from port 0 is routed.
 
 Completions and ID-routed messages
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -286,10 +299,11 @@ from port s, anything else                  to port 0
 ==========================================  =================================
 
 A downstream bridge whose secondary bus number is 0, or above its subordinate
-bus number, claims no bus. The IDs of the bridges are {captured bus, captured device, 0} for the upstream
-bridge and {B0 secondary bus, p-1, 0} for the bridge of port p, with the
-values in effect when the TLP is decoded, or, for a completion built by the
-switch, when it leaves. A bus range is [secondary, subordinate].
+bus number, claims no bus. The IDs of the bridges are {captured bus, captured
+device, 0} for the upstream bridge and {B0 secondary bus, p-1, 0} for the
+bridge of port p, with the values in effect when the TLP is decoded, or, for
+a completion built by the switch, when its egress builds it, at most four TLPs
+before it leaves. A bus range is [secondary, subordinate].
 
 Messages
 ~~~~~~~~
@@ -321,16 +335,17 @@ Ports that are down or in reset
 
 A TLP routed to a downstream port that is not live is ended at ingress. A
 non-posted request gets a UR completion, a posted request is dropped and
-logged as UR, and a completion is dropped silently. A downstream port is live
-while its link is up, it is not in reset, the effects of its last reset (see
-Resets) have been queued behind its earlier posted requests to port 0, and
-every TLP queued for it, or taken for it at another port, before that reset
-has been dropped or answered. After a short reset with a long queue the port
-therefore comes back some cycles after its reset condition ends. A TLP sees
-a port as live or not as it was when the port the TLP arrives on took its
-first 256 bits, however long the TLP then waits ahead of the buffer. At a
-downstream port the first 256 bits are taken in the cycle the second beat of
-the TLP is taken, or its only beat for a TLP of at most four dwords.
+logged as UR, and a completion is dropped silently, unlogged even when it is
+poisoned. A downstream port is live while its link is up, it is not in reset,
+the effects of its last reset (see Resets) have been queued behind its earlier
+posted requests to port 0, and every TLP queued for it, or taken for it at
+another port, before that reset has been dropped or answered. After a short
+reset with a long queue the port therefore comes back some cycles after its
+reset condition ends. A TLP sees a port as live or not as it was when the port
+the TLP arrives on took its first 256 bits, however long the TLP then waits
+ahead of the buffer. At a downstream port the first 256 bits are taken in the
+cycle the second beat of the TLP is taken, or its only beat for a TLP of at
+most four dwords.
 
 Power state D3hot
 ~~~~~~~~~~~~~~~~~
@@ -362,8 +377,10 @@ reserved Fmt or Type, or a TLP prefix            malformed
 payload longer than the ingress bridge's         malformed
 Max_Payload_Size
 memory request crossing a 4 KB boundary          malformed
+(memory reads and writes, not AtomicOps)
 Length 1 with Last BE nonzero, or Length above   malformed
-1 with First BE or Last BE zero (memory)
+1 with First BE or Last BE zero (memory reads
+and writes, not AtomicOps)
 I/O or configuration request with Length not 1,  malformed
 TC not 0, Last BE nonzero or Attr nonzero
 message with routing 110 or 111                  malformed
@@ -388,9 +405,11 @@ poisoned TLP received  forwarded unchanged
 
 Every error is logged in the AER registers of the bridge of the port that
 received the TLP and reported by message as the register section states
-(Error logging). The table gives each class's Uncorrectable Error Status bit,
-its default severity, and when it counts as an advisory non-fatal error
-instead of an uncorrectable one.
+(Error logging). A TLP with two errors is logged once, for the one the PCI
+Express Base Specification ranks first (UR before Poisoned TLP Received). The
+table gives each class's Uncorrectable Error Status bit, its default severity,
+and when it counts as an advisory non-fatal error instead of an uncorrectable
+one.
 
 =====================  ===  ========  =====================================
 Class                  Bit  Severity  Advisory when its severity bit is 0
@@ -409,13 +428,22 @@ header dword 0 say, and every other TLP counts as non-posted. The logged
 header is the first four dwords of the TLP as received. A memory request
 that crosses a 4 KB boundary, for example, sets bit 18 and Fatal Error
 Detected. When bit 18 is unmasked, it also logs its header if the status bit
-that First Error Pointer names is 0, and it sends ERR_FATAL when Fatal Error
-Reporting Enable or Command SERR# Enable is set.
+that First Error Pointer names was 0 before this error, and it sends ERR_FATAL
+when Fatal Error Reporting Enable or Command SERR# Enable is set.
 
 A TLP that ends with ``rx_err`` is never logged, never answered and never
 counted, even if its header failed a check, because the header may be the
-corrupted part. Logging, answering and credit return of a TLP ended at
-ingress all happen at its last beat.
+corrupted part.
+
+An error is logged, and counts as made, 5 cycles after the last beat of its
+TLP is taken at port 0 and 6 cycles after at a downstream port. Its status
+bits read set from that cycle on. This holds for a forwarded poisoned TLP as
+well, and a receiver overflow is logged one cycle later. A TLP dropped at
+ingress, logged or not, returns its credits in the same cycle. A request that
+the switch answers with UR or CA returns them as a forwarded TLP does, once
+its completion has been read into its own port's output FIFO. For a TLP that
+waits ahead of routing (Flow control), all of this happens later by the
+length of its wait.
 
 A TLP whose received length differs from its header, or that ends with
 ``rx_err``, may already be in transmission at one or more egresses. Each such
@@ -486,21 +514,21 @@ bridge's vendor-specific capability.
 
 For TLPs from one source to one egress:
 
-=====================  ==========  ==============  ==============
+=====================  ==========  ==============  ========================
 Later TLP \\ earlier    Posted      Non-posted      Completion
-=====================  ==========  ==============  ==============
+=====================  ==========  ==============  ========================
 Posted                 never       may pass        may pass
 Non-posted             never (1)   free            free
-Completion             never (2)   may pass        never (3)
-=====================  ==========  ==============  ==============
+Completion             never (2)   may pass        never within one request
+                                                   (3), free otherwise
+=====================  ==========  ==============  ========================
 
 1. A non-posted request with IDO set may pass an earlier posted request with
    a different requester ID.
 2. A completion with RO set may pass any earlier posted request. A completion
    with IDO set may pass an earlier posted request whose requester ID differs
    from the completion's completer ID.
-3. Completions keep their order among themselves, so split completions of one
-   request arrive in order.
+3. Split completions of one request keep their order.
 
 Non-posted requests between themselves stay in order in this design, and so
 do completions that may pass each other by the rules, but a model must not
@@ -551,15 +579,16 @@ port are forwarded under that bridge's Bridge Control SERR# Enable and set
 its Received System Error (Received error messages in the register section).
 
 Messages and MSI writes generated by the switch are one TLP each, with TC 0,
-tag 0 and attributes 0. Messages have a 4-dword header and Length 0. One
-message of each kind is pending per bridge (per wire for INTx), and a request
-for a kind already pending is merged into it. When several are pending they
-leave in this order: errors by severity (fatal first) and then by port, the
-PME_TO_Ack, INTx wires A to D, and MSI by port. The order is decided when
-port 0's egress chooses the next message, one cycle before it leaves (or
-earlier, while port 0's link returns to L0), so a request that is made in
-that cycle or later leaves after the chosen message. Their order against
-forwarded TLPs is free.
+tag 0 and attributes 0. Messages have a 4-dword header and Length 0, and they
+carry the requester ID in effect in some cycle between their request and their
+departure. One message of each kind is pending per bridge (per wire for INTx),
+and a request for a kind already pending is merged into it. When several are
+pending they leave in this order: errors by severity (fatal first) and then by
+port, the PME_TO_Ack, INTx wires A to D, and MSI by port. The order is decided
+when port 0's egress chooses the next message, one cycle before it leaves (or
+earlier, while port 0's link returns to L0), so a request that is made in that
+cycle or later leaves after the chosen message. Their order against forwarded
+TLPs is free.
 
 Power management
 ----------------
@@ -576,8 +605,9 @@ Idle and entry
   and no credit update is owed. It is idle for L1 when in addition its ingress
   buffer is empty and nothing is being received.
 * After L0s Entry Timer idle cycles the port requests L0s, and after L1 Entry
-  Timer idle cycles it requests L1. A refused request is retried after
-  Hysteresis cycles, and neither state is requested in between.
+  Timer idle cycles it requests L1. When both timers run out in the same
+  cycle, the port requests L1. A refused request is retried after Hysteresis
+  cycles, and neither state is requested in between.
 * A port in L0s whose L1 timer runs out leaves L0s and then requests L1,
   because L1 is entered from L0.
 * A bridge in D3hot lets its port request L1 as soon as the port is idle for
@@ -591,10 +621,11 @@ The switch is idle when every port is idle for L1 and no downstream port is
 between the appearance of a reset condition and the end of its drain (see
 Resets). Port 0 requests L1 only when the upstream L1 timer has run out
 counting from the cycle the switch went idle, and every downstream port is in
-L1 or down. A downstream port is in L1 when its link shows L1 after an
-accepted request, and it is down only while its link is down, its bridge's
-Secondary Bus Reset is set or its link is in hot reset. A port whose link has
-just come up counts as awake, even before the switch takes it out of reset.
+L1 or down in the cycle before the request. A downstream port is in L1 when
+its link shows L1 after an accepted request, and it is down only while its
+link is down, its bridge's Secondary Bus Reset is set or its link is in hot
+reset. A port whose link has just come up counts as awake, even before the
+switch takes it out of reset.
 
 With the reset timer values and a partner that accepts within 4 cycles, port
 0 requests L1 within 32 cycles of the switch going idle. This holds also when
@@ -618,9 +649,10 @@ Wake and exit
   at the latest 12 cycles after the last beat of the TLP that frees them is
   taken at the last egress of its route.
 * Traffic entering a downstream port wakes port 0 before it is routed. A
-  downstream port leaving L1 also wakes port 0, which asserts ``pm_exit``
-  within 12 cycles of the first cycle the downstream ``link_state`` shows a
-  state other than L1.
+  downstream port leaving L1 also wakes port 0 from L1 (port 0 in L0s leaves
+  it when a TLP for it arrives). Port 0 then asserts ``pm_exit`` within 12
+  cycles of the first cycle the downstream ``link_state`` shows a state other
+  than L1.
 * While a request is outstanding the port holds its egress and keeps
   ``pm_req`` up until the partner answers. If the partner accepts and a TLP
   has arrived meanwhile, the port enters the state and asserts ``pm_exit`` at
@@ -642,11 +674,12 @@ cycle its copy is queued. A port answers in one of two ways:
   if its effect reaches port 0 after the copy was queued.
 
 When every port that owes has answered, the switch sends one PME_TO_Ack from
-port 0. Every PM_PME a port sent before its answer therefore reaches port 0
-before that PME_TO_Ack. When no port owes one, because no downstream port
-was live or every port that would have owed had begun a reset before its copy
-was queued, the switch sends the PME_TO_Ack at once, unless an earlier
-collection is still outstanding, which then answers both.
+port 0 with the upstream bridge's requester ID. Every PM_PME a port sent
+before its answer therefore reaches port 0 before that PME_TO_Ack. When no
+port owes one, because no downstream port was live or every port that would
+have owed had begun a reset before its copy was queued, the switch sends the
+PME_TO_Ack at once, unless an earlier collection is still outstanding, which
+then answers both.
 
 * A PME_TO_Ack from a port that owes none, and a reset of a port while no
   PME_Turn_Off is outstanding, are dropped without effect.
@@ -922,6 +955,12 @@ A port reset has these effects:
   (Flow control), so this can wait for stalled links at other ports, with no
   bound. The port's credits then start from their advertised values.
 
+A TLP that the port was still receiving is handled at the egresses as one
+that ends with ``rx_err`` in the cycle the reset condition appears (Checks and
+error outcomes), except for the bound. An egress that has not offered its
+first beat by the ninth cycle after that cycle (the tenth at a downstream
+egress) sends nothing of it.
+
 A port reset starts with a drain of 8 cycles from the appearance of its
 condition. The drain lasts longer while a TLP the port has received
 completely is still on its way into the switch, so that it is forwarded as
@@ -954,7 +993,7 @@ the port it resets                         appeared, including those taken
                                            logged, and a non-posted request
                                            gets a UR completion (Resets)
 a configuration write and TLPs entering    a TLP whose first 256 bits are
-downstream ports                           complete at its port 16 or more
+downstream ports                           complete at its port 17 or more
                                            cycles after the write's last beat
                                            sees the new value, one complete
                                            before that beat the old value, and

@@ -488,7 +488,8 @@ The default severities are those of the PCI Express Base Specification:
 Receiver Overflow and Malformed TLP are fatal, the other five are non-fatal.
 The dword at 0x100 reads 0x1402_0001. The Header Log holds the first four
 header dwords of the logged TLP as they were received, byte 0 of each dword
-in bits 31:24. A three-dword header leaves dword 3 as the TLP carried it.
+in bits 31:24. A three-dword header with data leaves dword 3 as the TLP
+carried it, and one without data leaves dword 3 undefined.
 
 No unit of this design reports ``ERR_COMPLETER_ABORT``, because the only
 request the switch answers with CA is an ACS violation, which is logged as
@@ -550,9 +551,9 @@ both logged. Each error is handled in this order:
    bits.
 4. An advisory error sets Advisory Non-Fatal Error Status.
 5. When the error's mask bit is 0 and the Uncorrectable Error Status bit that
-   First Error Pointer names is 0, First Error Pointer takes the error's bit
-   number and the Header Log takes the TLP's header. When two errors qualify
-   in one cycle, the ingress error is logged.
+   First Error Pointer names, as it was before step 1, is 0, First Error
+   Pointer takes the error's bit number and the Header Log takes the TLP's
+   header. When two errors qualify in one cycle, the ingress error is logged.
 6. Poisoned TLP Received sets Detected Parity Error. Completer Abort, and an
    ACS Violation of a non-posted request (which is answered with CA), set
    Signaled Target Abort. Port 0 sets these bits in Status (0x04), a
@@ -561,7 +562,7 @@ both logged. Each error is handled in this order:
    bit 6 for port 0, Bridge Control bit 16 for a downstream port) is set.
 
 An error message is requested for the port with a one-cycle pulse per kind,
-two cycles after the error:
+in the cycle the error is logged (Checks and error outcomes):
 
 ============  =================================================================
 Message       Condition
