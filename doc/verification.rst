@@ -281,7 +281,7 @@ cfg_rx_err               configuration writes to every bridge that end with the
                          RX error flag, with a corrupted first copy that would set
                          Secondary Bus Reset, move a window or capture another
                          bus, and their replays, under traffic
-cfg_late_beat            a peer write whose second beat arrives 16 or more cycles
+cfg_late_beat            a peer write whose second beat arrives 17 or more cycles
                          after a write to P2P request redirect, one whose first
                          256 bits arrived before it, and one inside the window
 ct_err                   a broadcast with data and unicast writes down and up

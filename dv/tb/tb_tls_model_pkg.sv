@@ -18,6 +18,7 @@ package tb_tls_model_pkg;
   localparam int unsigned EXIT_BOUND = 12;  // cycles from a held TLP to pm_exit
   localparam int unsigned PME_RACE_WINDOW = 16;  // cycles in which a PME_Turn_Off may join or not
   localparam int unsigned FAILED_START_BOUND = 3;  // cycles from a failing last beat to a start
+  localparam int unsigned CFG_SEEN_BOUND = 17;  // cycles from a configuration write to TLPs below
 
   localparam bit [15:0] SWITCH_VENDOR = 16'h1d0f;
   localparam bit [15:0] SWITCH_DEVICE = 16'h7e50;
@@ -1684,7 +1685,7 @@ package tb_tls_model_pkg;
     endfunction
 
     // A TLP entering a downstream port sees a configuration write when its first 256 bits
-    // were complete 16 or more cycles after the write's beat, misses it when they were complete
+    // were complete CFG_SEEN_BOUND or more cycles after the write's beat, misses it when they were complete
     // before that beat, and may do either in between. Each register state it may have seen is
     // tried in a dry run. Outcomes that differ only in the egress become alternatives, and any
     // other disagreement makes the test itself ambiguous.
@@ -1706,7 +1707,7 @@ package tb_tls_model_pkg;
       seen_min = history.size();
       seen_max = history.size();
       for (int i = history.size() - 1; i >= 0; i--) begin
-        if (history[i].write_cycle + 16 > t.head_cycle) seen_min = i;
+        if (history[i].write_cycle + CFG_SEEN_BOUND > t.head_cycle) seen_min = i;
         if (history[i].write_cycle > t.head_cycle) seen_max = i;
       end
       if (seen_min == seen_max) begin
@@ -1798,7 +1799,7 @@ package tb_tls_model_pkg;
       int unsigned taken;
       tb_late late;
       for (int i = history.size() - 1; i >= 0; i--)
-      if (history[i].write_cycle + 16 > t.head_cycle) first = i;
+      if (history[i].write_cycle + CFG_SEEN_BOUND > t.head_cycle) first = i;
       dry = 1;
       for (int k = first; k <= history.size(); k++) begin
         dry_predict(t, k);

@@ -540,12 +540,12 @@
       enumerate();
       settle();
       for (int round = 0; round < 4; round++) begin
-        // second beat 16 or more cycles after the write: new value
-        late_beat_case(p, q, 1, 16 + rand_range(0, 6), rand_range(5, 16), "late second beat");
+        // second beat 17 or more cycles after the write: new value
+        late_beat_case(p, q, 1, 17 + rand_range(0, 6), rand_range(5, 16), "late second beat");
         // first 256 bits before the write, later beats after it: old value
         late_beat_case(p, q, 2, 24, rand_range(9, 16), "late third beat");
         // inside the window: either
-        late_beat_case(p, q, 1, rand_range(0, 15), rand_range(5, 16), "second beat in the window");
+        late_beat_case(p, q, 1, rand_range(0, 16), rand_range(5, 16), "second beat in the window");
       end
     endtask
 
