@@ -9,6 +9,7 @@ module tls_cfg_aer
     input logic clk_i,
     input logic rst_ni,
     input logic por_rst_ni,
+    input logic sticky_hold_i,  // whole-switch reset under way, keep aer_q
     input logic [NUM_ERR-1:0] err_valid_i,  // ingress, buffer
     input tls_err_t [NUM_ERR-1:0] err_i,
     input logic wr_valid_i,
@@ -243,10 +244,13 @@ module tls_cfg_aer
     end
   end
 
+  // The core reset clears err_valid_q and the write request asynchronously, part way through
+  // a cycle, so aer_d is not used in that cycle. Holding the registers keeps the status bit,
+  // First Error Pointer and header log of one error together.
   always_ff @(posedge clk_i or negedge por_rst_ni) begin
     if (!por_rst_ni) begin
       aer_q <= AER_RESET;
-    end else begin
+    end else if (!sticky_hold_i) begin
       aer_q <= aer_d;
     end
   end
@@ -289,6 +293,10 @@ module tls_cfg_aer
   assert property (@(posedge clk_i) disable iff (!por_rst_ni)
       (aer_q.first_error == '0) || UNC_IMPL[aer_q.first_error])
   else $error("tls_cfg_aer: First Error Pointer names an unimplemented error");
+
+  a_sticky_held :
+  assert property (@(posedge clk_i) disable iff (!por_rst_ni) sticky_hold_i |=> $stable(aer_q))
+  else $error("tls_cfg_aer: sticky registers changed during a whole-switch reset");
 
   a_status_logged :
   assert property (@(posedge clk_i) disable iff (!por_rst_ni || !rst_ni)

@@ -9,6 +9,7 @@ module tls_cfg_bridge
     input logic clk_i,
     input logic rst_ni,
     input logic por_rst_ni,
+    input logic sticky_hold_i,  // whole-switch reset under way
     input logic bus_reset_i,  // Secondary Bus Reset above this bridge
     input logic acc_valid_i,
     input logic acc_write_i,
@@ -371,6 +372,7 @@ module tls_cfg_bridge
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
       .por_rst_ni          (por_rst_ni),
+      .sticky_hold_i       (sticky_hold_i),
       .err_valid_i         (err_valid_i),
       .err_i               (err_i),
       .wr_valid_i          (aer_write),

@@ -19,38 +19,56 @@ module tls_switch
 );
 
   // RESETS
+  localparam int unsigned SYNC_STAGES = 2;
+
   logic por_rst_n;
   logic core_rst_n;
-  logic core_rst_req_n;
+  logic link_reset;  // whole-switch reset condition, this cycle
+  logic core_run_q;  // no whole-switch reset condition last cycle
+  logic sticky_hold;
 
-  tls_reset_sync u_por_sync (
+  tls_reset_sync #(
+      .STAGES(SYNC_STAGES)
+  ) u_por_sync (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
       .rst_no(por_rst_n)
   );
 
   // Upstream link down or hot reset resets everything but the sticky error bits.
-  assign core_rst_req_n = por_rst_n && up_req_i.link_up && !up_req_i.hot_reset &&
-      (up_req_i.link_state != LINK_HOT_RESET);
+  assign link_reset = !up_req_i.link_up || up_req_i.hot_reset ||
+      (up_req_i.link_state == LINK_HOT_RESET);
 
-  tls_reset_sync u_core_sync (
+  // The synchronizer clear comes from one flop, never from the decode. A skewed link_state
+  // change such as recovery to L0 can show the hot reset code for a moment, and that glitch
+  // would otherwise clear the core.
+  always_ff @(posedge clk_i or negedge por_rst_n) begin
+    if (!por_rst_n) begin
+      core_run_q <= 1'b0;
+    end else begin
+      core_run_q <= !link_reset;
+    end
+  end
+
+  // The sticky AER registers hold in every cycle core_rst_n can fall.
+  assign sticky_hold = !core_run_q;
+
+  tls_reset_sync #(
+      .STAGES(SYNC_STAGES)
+  ) u_core_sync (
       .clk_i (clk_i),
-      .rst_ni(core_rst_req_n),
+      .rst_ni(core_run_q),
       .rst_no(core_rst_n)
   );
 
-  // The clock gates stay open while the upstream link asks for a core reset and for three
-  // cycles after, one past the release of core_rst_n. They take this from the link inputs and
-  // flops of their own, never from core_rst_n, which fans out to every register and has no
-  // buffer tree as a data net before placement.
-  localparam int unsigned GATE_HOLD = 3;
+  // The clock gates stay open while the upstream link asks for a core reset and through the
+  // first cycle with core_rst_n high. They take this from the link inputs and flops of their
+  // own, never from core_rst_n, which fans out to every register and has no buffer tree as a
+  // data net before placement.
+  localparam int unsigned GATE_HOLD = SYNC_STAGES + 2;
 
-  logic                 link_reset;
   logic [GATE_HOLD-1:0] gate_hold_q;
   logic                 gate_force;
-
-  assign link_reset = !up_req_i.link_up || up_req_i.hot_reset ||
-      (up_req_i.link_state == LINK_HOT_RESET);
 
   always_ff @(posedge clk_i or negedge por_rst_n) begin
     if (!por_rst_n) begin
@@ -327,6 +345,7 @@ module tls_switch
       .clk_i          (clk_i),
       .rst_ni         (core_rst_n),
       .por_rst_ni     (por_rst_n),
+      .sticky_hold_i  (sticky_hold),
       .cfg_req_valid_i(cfg_req_valid),
       .cfg_req_i      (cfg_req),
       .cfg_rsp_valid_o(cfg_rsp_valid),
@@ -743,6 +762,24 @@ module tls_switch
   a_gates_open_in_core_reset :
   assert property (@(posedge clk_i) disable iff (!por_rst_n) !core_rst_n |-> gate_force)
   else $error("tls_switch: a clock gate may close while the core is in reset");
+
+  a_core_reset_from_flop :
+  assert property (@(posedge clk_i) disable iff (!por_rst_n) link_reset |=> !core_rst_n)
+  else $error("tls_switch: a whole-switch reset condition did not reset the core");
+
+  a_closed_on_condition :
+  assert property (@(posedge clk_i) disable iff (!por_rst_n)
+      link_reset |-> !up_rsp_o.rx_ready && !up_rsp_o.tx_valid && !up_rsp_o.fc_out_valid &&
+      !up_rsp_o.fc_init_ready)
+  else $error("tls_switch: port 0 open in the cycle a whole-switch reset condition appeared");
+
+  for (genvar d = 0; d < CFG.num_dsp; d++) begin : g_assert_dn
+    a_dn_closed_on_condition :
+    assert property (@(posedge clk_i) disable iff (!por_rst_n)
+        link_reset |-> !dn_rsp_o[d].rx_ready && !dn_rsp_o[d].tx_valid &&
+        !dn_rsp_o[d].fc_out_valid && !dn_rsp_o[d].fc_init_ready)
+    else $error("tls_switch: port %0d open during a whole-switch reset condition", d + 1);
+  end
 
   a_closed_in_core_reset :
   assert property (@(posedge clk_i) disable iff (!por_rst_n)
