@@ -61,6 +61,23 @@ module tls_switch
       .rst_no(core_rst_n)
   );
 
+  // DOWNSTREAM HOT RESET
+  // An upstream DL_Down sends a hot reset on every downstream port from the next cycle to the
+  // last cycle before the core leaves the reset it caused, which is SYNC_STAGES + 1 cycles
+  // after link_up returns.
+  logic [SYNC_STAGES-1:0] up_down_q;
+  logic                   dn_hot_reset_q;
+
+  always_ff @(posedge clk_i or negedge por_rst_n) begin
+    if (!por_rst_n) begin
+      up_down_q      <= '0;
+      dn_hot_reset_q <= 1'b0;
+    end else begin
+      up_down_q      <= {up_down_q[SYNC_STAGES-2:0], !up_req_i.link_up};
+      dn_hot_reset_q <= !up_req_i.link_up || (up_down_q != '0);
+    end
+  end
+
   // The clock gates stay open while the upstream link asks for a core reset and through the
   // first cycle with core_rst_n high. They take this from the link inputs and flops of their
   // own, never from core_rst_n, which fans out to every register and has no buffer tree as a
@@ -301,7 +318,7 @@ module tls_switch
       dn_rsp_o[d].fc_init_ready = edge_credited[P];
       dn_rsp_o[d].pm_req = pm_req[P];
       dn_rsp_o[d].pm_exit = pm_exit[P];
-      dn_rsp_o[d].hot_reset_out = hot_reset_out[P] || up_req_i.hot_reset;
+      dn_rsp_o[d].hot_reset_out = hot_reset_out[P] || up_req_i.hot_reset || dn_hot_reset_q;
     end
   end
 
@@ -779,7 +796,20 @@ module tls_switch
         link_reset |-> !dn_rsp_o[d].rx_ready && !dn_rsp_o[d].tx_valid &&
         !dn_rsp_o[d].fc_out_valid && !dn_rsp_o[d].fc_init_ready)
     else $error("tls_switch: port %0d open during a whole-switch reset condition", d + 1);
+
+    a_link_down_hot_reset :
+    assert property (@(posedge clk_i) disable iff (!por_rst_n)
+        !up_req_i.link_up |=> dn_rsp_o[d].hot_reset_out)
+    else $error("tls_switch: upstream DL_Down sent no hot reset on port %0d", d + 1);
   end
+
+  a_link_down_hot_reset_length :
+  assert property (@(posedge clk_i) disable iff (!por_rst_n) $rose(
+      up_req_i.link_up
+  ) && $past(
+      por_rst_n
+  ) |-> dn_hot_reset_q [* SYNC_STAGES + 1])
+  else $error("tls_switch: downstream hot reset ended early after an upstream DL_Down");
 
   a_closed_in_core_reset :
   assert property (@(posedge clk_i) disable iff (!por_rst_n)
