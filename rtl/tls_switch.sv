@@ -100,7 +100,9 @@ module tls_switch
   // A port shows no handshake while any of its resets is in force. The open flag keeps
   // core_rst_n off every data path, because that net is the asynchronous reset of every
   // core register. The flag rises on the first clock after the core reset, and the link
-  // inputs close the ports in the very cycle a reset condition appears.
+  // inputs close the ports in the very cycle a reset condition appears. core_run_q keeps them
+  // closed from the next cycle, so the handshakes never wait for the untimed clear of the open
+  // flag through the core reset tree.
   logic up_open;
   logic core_open_q;
 
@@ -112,7 +114,7 @@ module tls_switch
     end
   end
 
-  assign up_open = core_open_q && !link_reset;
+  assign up_open = core_open_q && core_run_q && !link_reset;
 
   // PORT SIGNALS, PORT 0 UPSTREAM
   logic        [NUM_PORTS-1:0]              rx_valid;
