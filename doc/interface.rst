@@ -872,9 +872,13 @@ Resets
 Event                       Effect
 ==========================  ============================================================
 ``rst_ni`` low              everything, sticky bits included
-upstream ``link_up`` low,   the whole switch except sticky AER bits; ``hot_reset_out``
-``hot_reset`` high or       of every downstream port follows ``hot_reset``
-``link_state`` hot reset
+upstream ``link_up`` low    the whole switch except sticky AER bits, and a hot reset
+                            on every downstream port (below)
+upstream ``hot_reset``      the whole switch except sticky AER bits, with
+high                        ``hot_reset_out`` of every downstream port high in the
+                            same cycles as ``hot_reset``
+upstream ``link_state`` is  the whole switch except sticky AER bits
+hot reset
 downstream ``link_up`` low  port reset of that port
 Secondary Bus Reset set     port reset of that port, with ``hot_reset_out`` high while
 in Bp's Bridge Control      the bit is set
@@ -884,10 +888,41 @@ downstream ``link_state``   port reset of that port
 is hot reset
 ==========================  ============================================================
 
-The core leaves a whole-switch reset two cycles after all of its conditions
-end, and its ports open one cycle after that. During any reset of a port, and
-until the ports open, ``rx_ready``, ``tx_valid`` and ``fc_out_valid`` of that
-port are low.
+The three upstream events are the conditions of the whole-switch reset. Every
+port closes in the cycle one of them appears, and the core registers are
+cleared from the next cycle. During any reset of a port, and until the port
+opens again, its ``rx_ready``, ``tx_valid``, ``fc_out_valid`` and
+``fc_init_ready`` are low. Sticky fields do not change from the cycle after
+a condition appears until the core leaves reset, so an error is either logged
+whole (status bit, First Error Pointer and header log) or not at all, and a
+write to a sticky field either takes effect or not.
+
+We count the cycles after a condition from the first cycle without it as
+cycle 1. For ``rst_ni`` cycle 1 is the cycle in which it rises. The table
+gives the cycle in which ``rx_ready`` is first high again, whatever the
+length of the condition. The core leaves reset one cycle before port 0
+opens. When conditions overlap, the later figure applies. The downstream
+figure holds for a port whose own link is up and shows L0 from cycle 1 on.
+
+===================================  ======  ===============
+Condition                            Port 0  Downstream port
+===================================  ======  ===============
+``rst_ni`` low                       7       8
+upstream ``link_up`` low             5       6
+upstream ``hot_reset`` high          5       6
+upstream ``link_state`` hot reset    5       6
+===================================  ======  ===============
+
+An upstream DL_Down (``link_up`` low) sends a hot reset on every downstream
+port. ``hot_reset_out`` of every downstream port is high in each cycle that
+has a cycle with upstream ``link_up`` low among the three cycles before it. It
+therefore rises in the cycle after ``link_up`` falls, stays high for at least
+three cycles and falls in cycle 4 as counted above, the cycle in which the
+core leaves reset when no other condition holds. The switch does not look at
+``link_up`` for this while ``rst_ni`` is low or in cycles 1 and 2 after it
+rises. The downstream partners then go through their hot reset, and each
+downstream port is in a port reset of its own while its link is down or
+shows hot reset, so it opens later than the table gives.
 
 A port reset has these effects:
 

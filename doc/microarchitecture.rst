@@ -814,16 +814,42 @@ has the wrong length and is dropped at word 0 without a link. A one-word one
 that ends with ``rx_err`` or the wrong length is never linked, and the replay
 of the first is linked when it arrives.
 
-The core reset ``core_rst_n`` comes from a two-flop synchronizer of the
-power-on reset and the upstream link's reset conditions, and is the
-asynchronous reset of every core register. It is never used as data,
+The core reset ``core_rst_n`` comes from a two-flop synchronizer whose
+asynchronous clear is the flop ``core_run_q``. That flop is cleared by the
+synchronized power-on reset and loads, every cycle, the inverse of the
+upstream link's reset conditions (``link_reset``). The decode of
+``link_state`` never reaches the clear directly, because a skewed change
+such as recovery (100) to L0 (001) can show the hot reset code (101) for a
+moment, and that glitch would clear the core. ``core_rst_n`` is the
+asynchronous reset of every core register and is never used as data,
 because before placement it has no buffer tree and after placement its tree
 would sit in the port handshakes. The port handshakes are gated instead by
 ``core_open_q``, a flop that ``core_rst_n`` clears and the first clock after
-it sets, and by the upstream link inputs themselves, so a port closes in the
-cycle a reset condition appears and opens one cycle after the core leaves
-reset. The clock gates are held open by ``gate_force``, which is also made
-from the link inputs and flops of its own.
+it sets, by ``core_run_q`` and by ``link_reset`` itself. A port therefore
+closes in the cycle a reset condition appears, one cycle before the core
+registers are cleared, and opens one cycle after the core leaves reset.
+``core_run_q`` keeps it closed in the next cycle, so the handshakes do not
+wait for the clear of ``core_open_q`` through the reset tree, which is not
+timed. The transfers of the first cycle are blocked at the ports, and
+whatever else the core does in it is cleared with the rest.
+The clock gates are held open by ``gate_force``, which is made from
+``link_reset`` and a shift register of its own, through the first cycle with
+``core_rst_n`` high.
+
+The sticky AER state in ``tls_cfg_aer`` is reset by ``por_rst_ni`` only, but
+its next value depends on ``err_valid_q`` and the configuration write
+request, which the core reset clears part way through a cycle. The switch
+therefore passes ``sticky_hold_i`` (``core_run_q`` low) to every bridge, and
+``aer_q`` does not load while it is high. That covers every cycle in which
+``core_rst_n`` can fall. In the following cycles up to the release the core
+is in reset and nothing is logged or written.
+
+An upstream DL_Down must send a hot reset on every downstream port. The flop
+``dn_hot_reset_q`` is set by upstream ``link_up`` low and by a two-flop
+history of it, so it is high from the cycle after ``link_up`` falls through
+the last cycle before the core leaves the reset that the drop caused. It is
+cleared by the power-on reset and is ORed into ``hot_reset_out`` with the
+Secondary Bus Reset bits and the upstream ``hot_reset`` input.
 
 Memories
 --------
