@@ -8,6 +8,7 @@ module tls_cfg
     input logic clk_i,
     input logic rst_ni,  // core reset
     input logic por_rst_ni,  // power-on reset, for sticky bits
+    input logic sticky_hold_i,  // whole-switch reset under way
     input logic cfg_req_valid_i,
     input tls_cfg_req_t cfg_req_i,
     output logic cfg_rsp_valid_o,
@@ -89,6 +90,7 @@ module tls_cfg
         .clk_i          (clk_i),
         .rst_ni         (rst_ni),
         .por_rst_ni     (por_rst_ni),
+        .sticky_hold_i  (sticky_hold_i),
         .bus_reset_i    (bus_reset),
         .acc_valid_i    (req_valid_q && (req_q.func == PORT_W'(p))),
         .acc_write_i    (req_q.write),

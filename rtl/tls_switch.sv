@@ -19,38 +19,76 @@ module tls_switch
 );
 
   // RESETS
+  localparam int unsigned SYNC_STAGES = 2;
+
   logic por_rst_n;
   logic core_rst_n;
-  logic core_rst_req_n;
+  logic link_reset;  // whole-switch reset condition, this cycle
+  logic core_run_q;  // no whole-switch reset condition last cycle
+  logic sticky_hold;
 
-  tls_reset_sync u_por_sync (
+  tls_reset_sync #(
+      .STAGES(SYNC_STAGES)
+  ) u_por_sync (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
       .rst_no(por_rst_n)
   );
 
   // Upstream link down or hot reset resets everything but the sticky error bits.
-  assign core_rst_req_n = por_rst_n && up_req_i.link_up && !up_req_i.hot_reset &&
-      (up_req_i.link_state != LINK_HOT_RESET);
+  assign link_reset = !up_req_i.link_up || up_req_i.hot_reset ||
+      (up_req_i.link_state == LINK_HOT_RESET);
 
-  tls_reset_sync u_core_sync (
+  // The synchronizer clear comes from one flop, never from the decode. A skewed link_state
+  // change such as recovery to L0 can show the hot reset code for a moment, and that glitch
+  // would otherwise clear the core.
+  always_ff @(posedge clk_i or negedge por_rst_n) begin
+    if (!por_rst_n) begin
+      core_run_q <= 1'b0;
+    end else begin
+      core_run_q <= !link_reset;
+    end
+  end
+
+  // The sticky AER registers hold in every cycle core_rst_n can fall.
+  assign sticky_hold = !core_run_q;
+
+  tls_reset_sync #(
+      .STAGES(SYNC_STAGES)
+  ) u_core_sync (
       .clk_i (clk_i),
-      .rst_ni(core_rst_req_n),
+      .rst_ni(core_run_q),
       .rst_no(core_rst_n)
   );
 
-  // The clock gates stay open while the upstream link asks for a core reset and for three
-  // cycles after, one past the release of core_rst_n. They take this from the link inputs and
-  // flops of their own, never from core_rst_n, which fans out to every register and has no
-  // buffer tree as a data net before placement.
-  localparam int unsigned GATE_HOLD = 3;
+  // DOWNSTREAM HOT RESET
+  // An upstream DL_Down or the hot reset link state sends a hot reset on every downstream port
+  // from the next cycle to the last cycle before the core leaves the reset it caused, which is
+  // SYNC_STAGES + 1 cycles after the condition ends.
+  logic                   up_down;
+  logic [SYNC_STAGES-1:0] up_down_q;
+  logic                   dn_hot_reset_q;
 
-  logic                 link_reset;
+  assign up_down = !up_req_i.link_up || (up_req_i.link_state == LINK_HOT_RESET);
+
+  always_ff @(posedge clk_i or negedge por_rst_n) begin
+    if (!por_rst_n) begin
+      up_down_q      <= '0;
+      dn_hot_reset_q <= 1'b0;
+    end else begin
+      up_down_q      <= {up_down_q[SYNC_STAGES-2:0], up_down};
+      dn_hot_reset_q <= up_down || (up_down_q != '0);
+    end
+  end
+
+  // The clock gates stay open while the upstream link asks for a core reset and through the
+  // first cycle with core_rst_n high. They take this from the link inputs and flops of their
+  // own, never from core_rst_n, which fans out to every register and has no buffer tree as a
+  // data net before placement.
+  localparam int unsigned GATE_HOLD = SYNC_STAGES + 2;
+
   logic [GATE_HOLD-1:0] gate_hold_q;
   logic                 gate_force;
-
-  assign link_reset = !up_req_i.link_up || up_req_i.hot_reset ||
-      (up_req_i.link_state == LINK_HOT_RESET);
 
   always_ff @(posedge clk_i or negedge por_rst_n) begin
     if (!por_rst_n) begin
@@ -65,7 +103,9 @@ module tls_switch
   // A port shows no handshake while any of its resets is in force. The open flag keeps
   // core_rst_n off every data path, because that net is the asynchronous reset of every
   // core register. The flag rises on the first clock after the core reset, and the link
-  // inputs close the ports in the very cycle a reset condition appears.
+  // inputs close the ports in the very cycle a reset condition appears. core_run_q keeps them
+  // closed from the next cycle, so the handshakes never wait for the untimed clear of the open
+  // flag through the core reset tree.
   logic up_open;
   logic core_open_q;
 
@@ -77,7 +117,7 @@ module tls_switch
     end
   end
 
-  assign up_open = core_open_q && !link_reset;
+  assign up_open = core_open_q && core_run_q && !link_reset;
 
   // PORT SIGNALS, PORT 0 UPSTREAM
   logic        [NUM_PORTS-1:0]              rx_valid;
@@ -283,7 +323,7 @@ module tls_switch
       dn_rsp_o[d].fc_init_ready = edge_credited[P];
       dn_rsp_o[d].pm_req = pm_req[P];
       dn_rsp_o[d].pm_exit = pm_exit[P];
-      dn_rsp_o[d].hot_reset_out = hot_reset_out[P] || up_req_i.hot_reset;
+      dn_rsp_o[d].hot_reset_out = hot_reset_out[P] || up_req_i.hot_reset || dn_hot_reset_q;
     end
   end
 
@@ -328,6 +368,7 @@ module tls_switch
       .clk_i          (clk_i),
       .rst_ni         (core_rst_n),
       .por_rst_ni     (por_rst_n),
+      .sticky_hold_i  (sticky_hold),
       .cfg_req_valid_i(cfg_req_valid),
       .cfg_req_i      (cfg_req),
       .cfg_rsp_valid_o(cfg_rsp_valid),
@@ -746,6 +787,37 @@ module tls_switch
   a_gates_open_in_core_reset :
   assert property (@(posedge clk_i) disable iff (!por_rst_n) !core_rst_n |-> gate_force)
   else $error("tls_switch: a clock gate may close while the core is in reset");
+
+  a_core_reset_from_flop :
+  assert property (@(posedge clk_i) disable iff (!por_rst_n) link_reset |=> !core_rst_n)
+  else $error("tls_switch: a whole-switch reset condition did not reset the core");
+
+  a_closed_on_condition :
+  assert property (@(posedge clk_i) disable iff (!por_rst_n)
+      link_reset |-> !up_rsp_o.rx_ready && !up_rsp_o.tx_valid && !up_rsp_o.fc_out_valid &&
+      !up_rsp_o.fc_init_ready)
+  else $error("tls_switch: port 0 open in the cycle a whole-switch reset condition appeared");
+
+  for (genvar d = 0; d < CFG.num_dsp; d++) begin : g_assert_dn
+    a_dn_closed_on_condition :
+    assert property (@(posedge clk_i) disable iff (!por_rst_n)
+        link_reset |-> !dn_rsp_o[d].rx_ready && !dn_rsp_o[d].tx_valid &&
+        !dn_rsp_o[d].fc_out_valid && !dn_rsp_o[d].fc_init_ready)
+    else $error("tls_switch: port %0d open during a whole-switch reset condition", d + 1);
+
+    a_link_down_hot_reset :
+    assert property (@(posedge clk_i) disable iff (!por_rst_n)
+        up_down |=> dn_rsp_o[d].hot_reset_out)
+    else $error("tls_switch: no hot reset sent on port %0d after an upstream reset", d + 1);
+  end
+
+  a_link_down_hot_reset_length :
+  assert property (@(posedge clk_i) disable iff (!por_rst_n) $fell(
+      up_down
+  ) && $past(
+      por_rst_n
+  ) |-> dn_hot_reset_q [* SYNC_STAGES + 1])
+  else $error("tls_switch: downstream hot reset ended early after an upstream DL_Down");
 
   a_closed_in_core_reset :
   assert property (@(posedge clk_i) disable iff (!por_rst_n)
