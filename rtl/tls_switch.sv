@@ -467,7 +467,7 @@ module tls_switch
     assign rx_complete[p] = ingress_complete[p] || (rx_valid[p] && rx_beat[p].eop);
 
     // A reset of the source port clears its own width converter, so its own bit is not held.
-    assign src_routed[p]  = ing_routed[p] | (upsize_held[p] & ~(NUM_PORTS'(1) << p));
+    assign src_routed[p] = ing_routed[p] | (upsize_held[p] & ~(NUM_PORTS'(1) << p));
     assign ing_waiting[p] = (ing_valid[p] && ing_word[p].sop) ? ing_desc[p].egress_mask[NUM_PORTS-1:0] : '0;
 
     for (genvar e = 0; e < NUM_PORTS; e++) begin : g_rel
@@ -738,7 +738,7 @@ module tls_switch
 
   // A copy linked to a port whose egress still drains a reset is dropped unsent, so that port
   // owes nothing for it. Routing may have seen the port open long before the link.
-  assign turn_off_mask  = link[0].egress_mask[NUM_PORTS-1:1] & port_open[NUM_PORTS-1:1];
+  assign turn_off_mask = link[0].egress_mask[NUM_PORTS-1:1] & port_open[NUM_PORTS-1:1];
 
   tls_pm #(
       .CFG(CFG)
