@@ -40,6 +40,8 @@ module tb_tls_gate;
 
   localparam logic [2:0] LINK_DOWN = 3'd0;
   localparam logic [2:0] LINK_L0 = 3'd1;
+  localparam logic [2:0] LINK_HOT_RESET = 3'd5;
+  localparam int unsigned UP_RESET_REACH = 2;  // last sample age that may show a hot reset below
 
   // TLP FIELDS
   localparam logic [2:0] FMT_3DW = 3'b000;
@@ -97,6 +99,7 @@ module tb_tls_gate;
 
   logic clk;
   logic rst_n;
+  int unsigned up_reset_age;  // samples since the upstream link was down or in hot reset
   wire [UP_REQ_W-1:0] up_req;
   wire [UP_RSP_W-1:0] up_rsp;
   wire [NUM_DSP*DN_REQ_W-1:0] dn_req;
@@ -1024,7 +1027,9 @@ module tb_tls_gate;
       pm_reported[port] = 1'b1;
       fail($sformatf("port %0d requests a power state with ASPM disabled", port));
     end
-    if (port != 0 && hot_reset_out[port] !== 1'b0) begin
+    // An upstream link down or hot reset state sends a hot reset below in the three cycles
+    // after it, and nothing else of this test may.
+    if (port != 0 && hot_reset_out[port] !== 1'b0 && up_reset_age > UP_RESET_REACH) begin
       fail($sformatf("port %0d drives hot reset", port));
     end
   endtask
@@ -1162,6 +1167,11 @@ module tb_tls_gate;
       if (fc_out_ready[p] && fc_out_valid[p] === 1'b1) begin
         take_credit_value(p);
       end
+    end
+    if (!link_up[0] || link_state[0] == LINK_HOT_RESET) begin
+      up_reset_age = 0;
+    end else if (up_reset_age <= UP_RESET_REACH) begin
+      up_reset_age++;
     end
   endtask
 
@@ -1465,6 +1475,7 @@ module tb_tls_gate;
     errors = 0;
     finished = 1'b0;
     rst_n = 1'b0;
+    up_reset_age = 0;
     captured_id = 16'h0000;
     next_tag = 8'h01;
     expect_count = 0;
