@@ -438,3 +438,49 @@ specification now states.
     fill the skid behind the fence, so ``rx_ready`` is low at             behind a configuration request at port 0
     a first beat while the buffer has room
 ==  ==========================================================  ========  ====================================================  ==========================
+
+Faults found at the ports
+-------------------------
+
+These faults were shown at the ports of ``tls_switch`` with a failing case
+each (rows 6 and 10 were found by reading the RTL and the layout
+constraints). They were fixed in the RTL or the flow, and the fixes have
+not been reviewed again from the documents alone. Every test in the last
+column failed on the RTL before its fix, apart from ``reset_aer_tear``
+(row 6), whose case needs the skew of a real reset tree.
+
+==  ==========================================================  ========  ====================================================  ==========================
+#   Failing case                                                Severity  Fix                                                    Covered by
+==  ==========================================================  ========  ====================================================  ==========================
+1   A Swap, MRdLk, memory request, completion or broadcast      serious   the configuration decode, its conversion and its      cfg_decode_type,
+    from port 0 whose dword 2 reads as a Type 1 target is                 fence act only on configuration requests               cfg_decode_hole,
+    converted, completed by a bridge or fenced as a                                                                              cfg_decode_reset
+    configuration request
+2   Devices answer PME_Turn_Off with the standard code 0x1B,    serious   PME_TO_Ack is collected and sent with code 0x1B       pme_ack_code and every
+    which the switch did not collect                                                                                             PME_Turn_Off test
+3   After a short link drop under a stalled first beat, the     serious   a TLP cut off by a drain ends at once, with no word   reset_drop_tail,
+    egress passes the cut TLP's last word to the width                    read, so nothing reaches the converter after the      review_open_drain
+    converter after the clear, and the port offers it without             clear
+    ``tx_sop`` on the new link
+4   A waiting MSI leaves after MSI Enable, Bus Master Enable    serious   the MSI is withdrawn when the AND of its bridge       msi_withdraw
+    or D0 was cleared, or after a Secondary Bus Reset, as a               falls before egress 0 chooses it
+    write to an address the driver has freed
+5   An upstream DL_Down resets the switch but the downstream    serious   an upstream link down or hot reset link state sends   reset_up_hot_below
+    links keep their state and flow-control counters                      a hot reset on every downstream port
+6   A skewed ``link_state`` change shows the hot reset code     serious   the core reset synchronizer is cleared by one flop,   ``a_core_reset_from_flop``,
+    for a moment, and the combinational decode clears the                 the ports close from the decode as before, and the    reset_open_cycle (exit
+    core. A reset in the cycle an error is logged can tear                sticky AER registers hold while a whole-switch        cycles), reset_aer_tear
+    the sticky AER registers                                              reset can fall                                         (sweep only)
+7   A request from below to the host passes while the           minor     D3hot applies to every target, and a redirected       d3hot_upstream,
+    upstream bridge is in D3hot, and a redirected peer                    request needs B0's Bus Master Enable                  acs_redirect_bme
+    request passes with B0's Bus Master Enable clear
+8   A PME_Turn_Off of ten dwords is dropped at word 0 and       minor     the drop at word 0 applies only when the header       turn_off_long
+    answered at once with PME_TO_Ack, and an Unlock with data             gives one word, and a longer PME_Turn_Off is
+    is lost                                                               broadcast without a collection
+9   With one-beat TLPs, weighted round robin moves on after     minor     the source chosen last cycle keeps its turn while     wrr_runs
+    two grants, because the list chosen last cycle is                     its list updates, and the arbiter waits one cycle
+    excluded until its head updates                                       for the new head
+10  The unit layout of ``tls_xbar_egress`` left the registers   minor     the unit constraints clock ``eg_clk_i`` with           ``make pnr`` (check_setup
+    on ``eg_clk_i`` unclocked, so their paths were not timed              ``clk_i``, and ``make pnr`` fails on an unclocked      in the layout table)
+                                                                          register or unconstrained endpoint
+==  ==========================================================  ========  ====================================================  ==========================
