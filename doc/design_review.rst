@@ -470,7 +470,7 @@ column failed on the RTL before its fix, apart from ``reset_aer_tear``
 6   A skewed ``link_state`` change shows the hot reset code     serious   the core reset synchronizer is cleared by one flop,   ``a_core_reset_from_flop``,
     for a moment, and the combinational decode clears the                 the ports close from the decode as before, and the    reset_open_cycle (exit
     core. A reset in the cycle an error is logged can tear                sticky AER registers hold while a whole-switch        cycles), reset_aer_tear
-    the sticky AER registers                                              reset can fall                                         (sweep only)
+    the sticky AER registers                                              reset can fall                                        (sweep only)
 7   A request from below to the host passes while the           minor     D3hot applies to every target, and a redirected       d3hot_upstream,
     upstream bridge is in D3hot, and a redirected peer                    request needs B0's Bus Master Enable                  acs_redirect_bme
     request passes with B0's Bus Master Enable clear
