@@ -570,7 +570,10 @@ reset_open_cycle         a beat held at every port across the end of ``rst_ni``,
                          ``hot_reset``, upstream ``link_up`` low and the hot
                          reset link state, two rounds each. The cycle of each
                          port's first beat is printed and compared with the
-                         figures of the interface specification (Resets)
+                         figures of the interface specification (Resets). A
+                         downstream port whose link goes through the hot
+                         reset sent below must open later than the table
+                         gives
 wrr_runs                 port 0 stalled for 400 cycles while every downstream
                          port queues 50 writes of 1 to 4 dwords, under weights
                          3, 3, 4, 2 (N = 4), 3, 5, 1, 1, 1, 2, 1, 1 (N = 8) and

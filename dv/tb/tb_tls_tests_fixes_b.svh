@@ -532,10 +532,14 @@
             ((p == 0) ? OPEN_UP_AFTER_RST : OPEN_DOWN_AFTER_RST) :
             ((p == 0) ? OPEN_UP_AFTER_LINK : OPEN_DOWN_AFTER_LINK);
         longint took;
+        // A link down or hot reset state upstream sends a hot reset below that outlasts the
+        // condition, so a downstream port then opens later than the table gives.
+        bit later = p != 0 && (cause == OPEN_LINK_DOWN || cause == OPEN_HOT_STATE);
         took = longint'(first[p].sop_cycle) - longint'(from) + 1;
-        $display("%s: %s ends at cycle %0d, port %0d takes its first beat in cycle %0d, %s %0d",
-                 test_name, cause.name(), from, p, took, "the specification gives", want);
-        if (took != longint'(want)) wrong = 1;
+        $display("%s: %s ends at cycle %0d, port %0d takes its first beat in cycle %0d, %s %s%0d",
+                 test_name, cause.name(), from, p, took, "the specification gives",
+                 later ? "later than " : "", want);
+        if (later ? (took <= longint'(want)) : (took != longint'(want))) wrong = 1;
       end
       if (wrong) open_wrong++;
       for (int p = 0; p < NUM_PORTS; p++) model.port[p].quick_hot_exit = 0;
