@@ -61,9 +61,11 @@ ordering queues. Runs that still fail are in the known issues.
   Enable, ACS source validation and peer-to-peer redirects, INTx virtual
   wires with swizzling, and MSI for a downstream link's Data Link Layer
   State Changed event. A waiting MSI follows its registers until it is
-  chosen for sending.
+  chosen for sending, and is withdrawn if its enables fall before that.
 * Per-egress ordering queues over the source's header entries, with RO and
   IDO, so posted writes and completions pass a blocked non-posted request.
+  Weighted round robin over sources at each egress, in runs of each
+  source's weight.
 * Fixed per-type credits that cover a 1 us credit round trip for posted
   writes and for completions of 128 bytes or more (112 header and 1024 data
   credits each upstream, 56 and 512 downstream), backed by payload memory in
@@ -72,18 +74,21 @@ ordering queues. Runs that still fail are in the known issues.
 * Per-port ASPM with L0s and L1 entry timers and hysteresis, coordinated
   upstream L1, wake on traffic, on an owed credit update and of port 0 by a
   downstream L1 exit, each within its stated bound, PME_Turn_Off broadcast
-  with one PME_TO_Ack
-  after every owing port has answered or been reset, PM_PME forwarding,
-  D3hot with L1 entry, and per-port datapath clock gates.
+  with one PME_TO_Ack after every owing port has answered or been reset,
+  PM_PME forwarding, D3hot with L1 entry, and per-port datapath clock
+  gates.
 * Resets: power-on, upstream link down and hot reset, and downstream link
   down and Secondary Bus Reset as port resets, each tested under traffic
   with an access right after it. Non-posted requests queued for a resetting
   port get UR completions, except those whose own source port has reset
   since, which get none. A port comes back only once everything queued for
   it before the reset is gone, and a reset marker applies the port's INTx
-  release and PME_TO_Ack in order behind its earlier posted writes. The
-  ports' handshakes open from a flop of their own after a core reset, so the
-  reset net is never data. A TLP sees a port as it was when its own port
+  release and PME_TO_Ack in order behind its earlier posted writes. An
+  upstream link down or hot reset link state sends a hot reset on every
+  downstream port. The core reset synchronizer is cleared from a flop, never
+  from a decode of the link inputs, and the sticky AER registers hold while
+  a whole-switch reset can fall. The ports' handshakes open from a flop of
+  their own after a core reset, so the reset net is never data. A TLP sees a port as it was when its own port
   took the TLP's first 256 bits, however long it then waits ahead of the
   buffer, so a TLP taken before a peer's reset never reaches the device
   that comes up after it.
