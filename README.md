@@ -227,8 +227,35 @@ Outside continuous integration:
   later TLPs) and `review_reset_rx` (64 cycles) are the tests' own, because
   the specification gives none.
 * Two errors of one TLP in one cycle (a poisoned request that is also UR)
-  have no test, so the first error pointer and the merged message are not
-  checked for them.
+  have no test, so the rule the interface specification gives for them
+  (logged once, UR first) and the merged message are not checked.
+* `reset_aer_tear` sweeps an upstream link drop across the logging of an
+  error and a mask write and finds the sticky AER registers whole, but in
+  zero-delay simulation the asynchronous clear never tore them before the
+  hold was added either, so the test does not show the tear. The hold is
+  checked by the assertion `a_sticky_held`, and the registered core reset
+  request by `a_core_reset_from_flop`. No simulation shows the glitch of the
+  link inputs that the registered request removes.
+* `pm_req` and `pm_exit` keep their values in the cycle a whole-switch
+  reset condition appears and fall in the next cycle with the core reset.
+* With a weight above 1, an egress that could choose in consecutive cycles
+  waits one cycle when the source whose turn it is runs out of TLPs in
+  mid-turn.
+* An Unlock with data that fails after an egress has granted it has already
+  released that egress's lock, and the egress ends it poisoned. The
+  interface specification does not state this case.
+* The gate-level testbench checks only that a downstream `hot_reset_out`
+  stays low outside the three cycles after an upstream link down, not that
+  it rises.
+* The `tls_credit` unit testbench fails its first cycles on `a_addr_in_range`
+  in `tls_ram_1p` with `+verilator+seed+3` or `+verilator+seed+5` under
+  random initial state, as the gate-level run does. Its make target runs
+  the default seed.
+* The faults in the last table of the design review were fixed without a
+  second review from the documents alone.
+* In the interface specification, simple tables whose first column wraps
+  (malformed checks, configuration and memory routing) render the wrapped
+  line as a row of its own.
 * An INTx change reaches the message unit two cycles after egress 0 has
   consumed the downstream message, so a change consumed in the two cycles
   before a grant counts as coming after it.
@@ -315,8 +342,8 @@ Outside continuous integration:
   from reset, not eqy or mcy as the requirements name, because eqy compares
   matched state without a reset state and cannot close a changed reset
   value. No mutant row falls in the RTL of the take-time routing, the
-  cover windows or the wake and `fc_init_ready` changes, because no draw
-  was made after them.
+  cover windows, the wake and `fc_init_ready` changes or the fixes of the
+  design review's last table, because no draw was made after them.
 * `make coverage` runs outside continuous integration (about 40 minutes
   with three jobs), although the requirements place coverage in it, to keep
   continuous integration near half an hour.
