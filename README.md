@@ -139,20 +139,23 @@ ASAP7, 1875 ps at both corners, port budgets as in synthesis). The switch
 as a whole, about 646,000 cells, is too large to place and route on the
 24 GB machines we use, so units are laid out one at a time. The runs below
 finished with every net routed, and their figures come from the flow's
-reports, read by `scripts/pnr_table.py`. `tls_order` and `tls_xbar_egress`
-were laid out with the clock tree repair hook (`syn/pnr_repair.tcl`), the
-others before it joined the config. The RTL of `tls_pm`, `tls_msg`,
-`tls_order` and `tls_xbar_egress` is this RTL apart from simulation-only
-assertions and cover properties, and `tls_ingress` is of the RTL before the
-routing by the ports open at the take.
+reports, read by `scripts/pnr_table.py`. The constraints clock the gated
+datapath clock port of `tls_xbar_egress` (`eg_clk_i`) with `clk_i`, and
+`make pnr` fails on an unclocked register or an unconstrained endpoint
+(OpenSTA `check_setup`, last column). The RTL of `tls_pm`, `tls_ingress`,
+`tls_msg` and `tls_xbar_egress` is this RTL apart from simulation-only
+assertions and cover properties, laid out with the clock tree repair hook
+(`syn/pnr_repair.tcl`). `tls_order`, whose RTL has not changed since, was
+laid out before the constraints and the check changed, and its ports hold
+no second clock.
 
-| Unit | Setup WC | Hold WC | Setup BC | Hold BC | Cells | Area (um2) | Utilization | Router DRC |
-| --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `tls_pm` | +367.1 ps | +1.3 ps | +578.3 ps | +38.4 ps | 2,028 | 227.7 | 48.2% | 0 |
-| `tls_ingress` (port 0) | +455.2 ps | +17.9 ps | +620.9 ps | +36.7 ps | 13,598 | 1,736.3 | 45.7% | 0 |
-| `tls_msg` | +160.4 ps | +32.3 ps | +469.3 ps | +37.5 ps | 8,543 | 642.2 | 2.9% | 0 |
-| `tls_order` (port 1) | +230.2 ps | +81.6 ps | +531.0 ps | +30.1 ps | 37,196 | 7,594.2 | 44.8% | 0 |
-| `tls_xbar_egress` (port 1) | +332.4 ps | +21.8 ps | +851.7 ps | +36.2 ps | 19,685 | 2,207.2 | 19.5% | 0 |
+| Unit | Setup WC | Hold WC | Setup BC | Hold BC | Cells | Area (um2) | Utilization | Router DRC | Unclocked or unconstrained |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `tls_pm` | +328.9 ps | +9.8 ps | +561.3 ps | +36.4 ps | 1,982 | 221.2 | 48.1% | 0 | 0 |
+| `tls_ingress` (port 0) | +427.5 ps | +20.3 ps | +599.8 ps | +36.8 ps | 13,634 | 1,749.8 | 45.3% | 0 | 0 |
+| `tls_msg` | +124.8 ps | +37.1 ps | +437.8 ps | +36.1 ps | 8,270 | 612.3 | 2.8% | 0 | 0 |
+| `tls_order` (port 1) | +230.2 ps | +81.6 ps | +531.0 ps | +30.1 ps | 37,196 | 7,594.2 | 44.8% | 0 | not checked |
+| `tls_xbar_egress` (port 1) | +355.8 ps | +24.4 ps | +785.5 ps | +13.3 ps | 22,628 | 2,463.1 | 22.1% | 0 | 0 |
 
 The other units are in the known issues.
 
