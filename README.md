@@ -204,7 +204,7 @@ Outside continuous integration:
 | `make formal-long` | the unbounded proofs of the ordering queue by k-induction (`prove_fifo` 203 s, `prove_unlink` 217 s, `prove_hold` 1,303 s, `prove_pass` 6 s) and the pass rules to 12 steps (`pass_deep`, 1,840 s) |
 | `make model` | the Murphi models with rumur (`apt-get install rumur`) |
 | `make synth` | synthesis and timing of the default build with OpenROAD-flow-scripts (`FLOW_HOME`); fails on a negative setup slack at the slow corner, while hold at the fast corner is before hold repair and only reported (`make synth-check` repeats this last step on the reports) |
-| `make pnr` | place and route of the default build's units one at a time (`PNR_UNITS`), and a table of their slack, size, router DRC and routing; a unit fails on a negative slack, a router DRC violation, or a route log that does not show every net routed |
+| `make pnr` | place and route of the default build's units one at a time (`PNR_UNITS`), and a table of their slack, size, router DRC, routing and timing checks; a unit fails on a negative slack, a router DRC violation, a route log that does not show every net routed, or an unclocked register or unconstrained endpoint |
 | `make gate` | the synthesized netlist from unknown state in Icarus through reset and a short traffic test (`GATE_NETLIST` names another netlist); 78 s to build and 212 s to run |
 
 ## Known issues
@@ -315,8 +315,10 @@ Outside continuous integration:
   `tls_xbar_sched`) fail at the first clock edge under random initial state
   in the gate testbench's RTL run while the reset is still low, so that run
   masks them for two cycles, as the regression does.
-* Layout: five units are laid out (table above). `tls_credit` of port 1
-  (66,555 cells) misses after two attempts: the first stopped in clock tree
+* Layout: five units are laid out (table above). `tls_credit` and `tls_cfg`
+  changed with the fixes of the design review's last table and were not
+  laid out again, so the attempts below are of the RTL before them.
+  `tls_credit` of port 1 (66,555 cells) misses after two attempts: the first stopped in clock tree
   synthesis (two clock buffers could not be placed), and the second, with
   the repair hook, ended hold repair unable to repair, at -240.8 ps
   (estimated after placement) into `marker_due_q`. `tls_cfg` misses after
