@@ -1850,23 +1850,17 @@ cycles at the earliest and marks the marker stale instead, which
 Results
 ~~~~~~~
 
-``make coverage JOBS=2`` ran every run of the regression list in the five
-coverage builds (305 runs) on this RTL, apart from the two seeds of
-``review_open_drain`` added after it, on the shared 8-core machine while
-continuous integration, a synthesis run and a layout ran beside it. The
-coverage builds run the tests with other random streams than the
-regression's, and there ``review_open_drain`` seed alpha met the transmit
-fault of the known issues, so the target failed on that run. The figures
-below are those of ``scripts/coverage.py`` over the other 304 runs, with
-that run left out of the list. The target also fails while the
-known-failure list holds a run, as it does now, because a failing run
-leaves no data.
+``make coverage JOBS=3`` ran every run of the regression list in the five
+coverage builds (342 runs) on this RTL in 14 minutes, with no unexpected
+failure, while a synthesis run and continuous integration shared the 8-core
+machine. The figures below are those of ``scripts/coverage.py`` over all
+342 runs.
 
 ====================  ===========  ==================  ======
 Figure                Target       Measured            Met
 ====================  ===========  ==================  ======
-RTL lines             90%          99.7% (1546/1551)   yes
-RTL branches          90%          99.3% (669/674)     yes
+RTL lines             90%          99.7% (1553/1557)   yes
+RTL branches          90%          99.4% (682/686)     yes
 functional bins       90%          99.9% (815/816)     yes
 cover windows         every one    5 of 5 hit          yes
 ====================  ===========  ==================  ======
@@ -1888,13 +1882,11 @@ bridge), and ``acs_bridges``, ``credit_zero_data``, ``owed_sleep``,
 overflow tests for the rest. A poisoned broadcast copy at egress 0 was
 excluded, because a broadcast leaves by downstream ports only.
 
-The five RTL lines not hit are the ASPM machine's move from L0 straight to
+The four RTL lines not hit are the ASPM machine's move from L0 straight to
 exit when work arrives while the link is already low, and the default item
-of its case (``tls_pm_port``), the default item of the AER register write
-(``tls_cfg_aer``), and the write of the weight of arbitration source 8,
-which exists only with eight downstream ports (``tls_cfg_bridge``). The
-five branches not taken are in ``tls_credit``, ``tls_ingress``,
-``tls_ingress_route``, ``tls_msg_cpl`` and ``tls_order_ido``, and
+of its case (``tls_pm_port``), and the default item of the AER register
+write (``tls_cfg_aer``). The four branches not taken are in ``tls_credit``,
+``tls_ingress``, ``tls_ingress_route`` and ``tls_order_ido``, and
 ``holes.txt`` names each. The merged data and ``holes.txt``, which lists
 every hole and exclusion with its hit count, are written to
 ``build/coverage``.

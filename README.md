@@ -111,15 +111,14 @@ ordering queues. Runs that still fail are in the known issues.
 
 | Check | Target | Result | Make target |
 | --- | --- | --- | --- |
-| RTL line coverage over the regression | 90% | 99.7% (1546 of 1551 measured lines), branches 99.3% (669 of 674), over 304 of the 305 runs | `make coverage` (fails, see the known issues) |
-| functional cover bins | 90% | 99.9% (815 of 816), and every cover window hit | `make coverage` (fails, see the known issues) |
+| RTL line coverage over the regression | 90% | 99.7% (1553 of 1557 measured lines), branches 99.4% (682 of 686), over all 342 runs | `make coverage` |
+| functional cover bins | 90% | 99.9% (815 of 816), and every cover window hit | `make coverage` |
 | proofs of the ordering queue, credit counters and L1 coordination | proved, a bounded proof stating its depth | unbounded: L1 coordination (abc pdr), receive credit counters (k-induction, in `make formal`), ordering lists, unlink, hold and pass rules (k-induction, `make formal-long`). Bounded at 7 steps: the partner credit counters. The ordering pass rules also hold to 12 steps (abc bmc3, `make formal-long`). 84 deliberate test bugs each fail their proof | `make formal`, `make formal-long` |
 | mutants, each against the test in its row | every one killed, at most two waived | 70 rows: 67 killed, 1 proved equivalent, 2 waived | `make mutants` |
 | synthesized netlist from unknown state, through reset and a short traffic test | passes | passes on the netlist of this RTL: 362 cycles, 60 of 60 TLPs, 14 reads checked | `make gate` |
 
-The coverage figures come from a run of this RTL with every test of the
-regression list but the two seeds added last, read by `scripts/coverage.py`
-without the one run that failed (verification document, Coverage).
+The coverage figures come from a run of this RTL over every run of the
+regression list (verification document, Coverage).
 
 Synthesis of the default build for ASAP7 at 533 MHz (`make synth`, before
 placement, ideal clocks), on this RTL. The run misses the setup target at
@@ -335,12 +334,9 @@ Outside continuous integration:
   answers with hold buffers. The flow also warns that the BC arcs of the XOR
   and XNOR cells do not match the WC ones (STA-1111), which may leave those
   arcs untimed at BC.
-* `make coverage` fails on this tree: it fails while the known-failure
-  list holds a run, and its own build of `review_open_drain` seed alpha,
-  whose random streams differ from the regression's, meets the transmit
-  fault above. One bin is not hit (a Secondary Bus Reset of an idle
+* One functional bin is not hit (a Secondary Bus Reset of an idle
   downstream port), which `aer_enables` and `reset_hot_phase` hit before
-  the last RTL and test changes, for a reason not yet found.
+  the take-time routing changes, for a reason not yet found.
 * Mutants m03 and m13 survive and are waived as equivalent, and m15
   survives and is proved equivalent at the ports its handshakes qualify
   (reasons and proof in `dv/mutants`). That proof is a SymbiYosys miter
@@ -349,8 +345,8 @@ Outside continuous integration:
   value. No mutant row falls in the RTL of the take-time routing, the
   cover windows, the wake and `fc_init_ready` changes or the fixes of the
   design review's last table, because no draw was made after them.
-* `make coverage` runs outside continuous integration (about 40 minutes
-  with three jobs), although the requirements place coverage in it, to keep
+* `make coverage` runs outside continuous integration (14 minutes with
+  three jobs in the last run), although the requirements place coverage in it, to keep
   continuous integration near half an hour.
 * Continuous integration aims at half an hour on 8 cores. The last
   `.ci/run` on a fresh clone with an empty home folder passed in 3244 s (54
