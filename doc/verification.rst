@@ -2008,15 +2008,12 @@ end, more cores should shorten the run about in proportion, but we have not
 measured a run with every core of an idle machine.
 
 The last ``.ci/run``, on a fresh clone of this RTL with an empty home
-folder and compiler cache, passed in 3244 s: lint (with slang warnings as
-errors) and elaboration clean, both unit testbenches, 305 regression runs
-with no unexpected failure, the cocotb test (5 of 5), every proof of ``make
-formal``, the random run with its invariant twins and the 84 deliberate test
-bugs, and the 70 mutant rows with their unmutated baselines (67 killed, m15
-proved equivalent, m03 and m13 waived). A synthesis run, a layout, a
-coverage run and two debugging builds shared the 8-core machine (load
-average 10 to 16), so the figure does not show whether half an hour is met
-on an idle machine. The two runs of ``review_open_drain`` added after it to
-the regression and known-failure lists were run alone and are reported as
-known failures. Compiling the Verilator models remains the largest share,
+folder and compiler cache, passed in 1079 s: lint (with slang warnings as
+errors) and elaboration clean, both unit testbenches, 342 regression runs
+with no unexpected failure and an empty known-failure list, the cocotb test
+(5 of 5), every proof of ``make formal``, the random run with its invariant
+twins and the 84 deliberate test bugs, and the 70 mutant rows with their
+unmutated baselines (67 killed, m15 proved equivalent, m03 and m13 waived).
+A synthesis run shared the 8-core machine (load average about 9), so the
+figure does not show the time on an idle machine or on two cores. Compiling the Verilator models remains the largest share,
 as above.

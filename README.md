@@ -349,8 +349,7 @@ Outside continuous integration:
   three jobs in the last run), although the requirements place coverage in it, to keep
   continuous integration near half an hour.
 * Continuous integration aims at half an hour on 8 cores. The last
-  `.ci/run` on a fresh clone with an empty home folder passed in 3244 s (54
-  minutes), while a synthesis run, a layout and a coverage run shared the
-  8-core machine, so it does not show whether the aim is met on an idle
-  machine. Nearly all of the time is compiling Verilator models, 70 of them
-  for mutants, and `make formal` now also runs 84 deliberate test bugs.
+  `.ci/run` on a fresh clone with an empty home folder and compiler cache
+  passed in 1079 s (18 minutes) while a synthesis run shared the 8-core
+  machine. It has not been timed on a 2-core machine. Nearly all of the
+  time is compiling Verilator models, 70 of them for mutants.
