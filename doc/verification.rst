@@ -2015,5 +2015,5 @@ with no unexpected failure and an empty known-failure list, the cocotb test
 twins and the 84 deliberate test bugs, and the 70 mutant rows with their
 unmutated baselines (67 killed, m15 proved equivalent, m03 and m13 waived).
 A synthesis run shared the 8-core machine (load average about 9), so the
-figure does not show the time on an idle machine or on two cores. Compiling the Verilator models remains the largest share,
-as above.
+figure does not show the time on an idle machine or on two cores.
+Compiling the Verilator models remains the largest share, as above.
