@@ -121,16 +121,16 @@ The coverage figures come from a run of this RTL over every run of the
 regression list (verification document, Coverage).
 
 Synthesis of the default build for ASAP7 at 533 MHz (`make synth`, before
-placement, ideal clocks), on this RTL. The run misses the setup target at
-the slow corner by 8.3 ps on input paths, so `make synth` fails on this
-tree (known issues).
+placement, ideal clocks), on this RTL. The run meets the setup target at the
+slow corner, and OpenSTA's setup check finds no unclocked or unconstrained
+path.
 
 | Figure | Value |
 | --- | --- |
-| cells | 645,943 |
+| cells | 644,080 |
 | macros | 106 (22 fakeram7_256x256, 84 fakeregfile_128x64) |
-| worst setup slack, slow corner | -8.3 ps (an input path, port 3 `dn_req_i` `link_state` through its reset condition and `port_live` to egress 3's arbiter, 31 levels), and a total negative setup slack of -32.7 ps over eight endpoints of that arbiter |
-| worst setup slack of the next units | +77.6 ps (`tls_order`), +112.0 ps (`tls_credit`, into a macro address) |
+| worst setup slack, slow corner | +30.1 ps (an input path, port 1 `dn_req_i` `link_up` through its reset condition to egress 1's arbiter, 28 levels), no negative slack |
+| worst setup slack of the next units | +113.6 ps (`tls_credit`, into a macro address), +145.3 ps (`tls_order`) |
 | worst hold slack, fast corner | -1.4 ps (flop outputs straight into macro write data, before hold repair) |
 
 Layout of single units of the default build (`make pnr PNR_UNITS=<unit>`,
@@ -299,21 +299,12 @@ Outside continuous integration:
   more than two sources, an IDO table of more than one row,
   `tls_credit_track`, the PME_TO_Ack collection and the routing time before
   `tls_pm`.
-* Synthesis misses the setup target at the slow corner by 8.3 ps (total
-  -32.7 ps), so `make synth` fails. The paths start at the `link_state`
-  input of port 3, pass through its reset condition, `port_live` and the
-  egress drain, and end at registers of egress 3's arbiter, which takes the
-  drain in the cycle it changes. The synthesis of an earlier RTL, before
-  the routing by the ports open at the take, met the target on the same
-  kind of path with +75.5 ps. Registering the link inputs ahead of the
-  reset condition would move the reset's first cycle by one, which the
-  specification would have to state; it has not been done. `make gate`
-  ran on this netlist with the default build only and without resets in
-  mid-traffic, errors, power states or messages. Two assertions
-  (`a_addr_in_range` in `tls_ram_1p`, `a_last_in_range` in
-  `tls_xbar_sched`) fail at the first clock edge under random initial state
-  in the gate testbench's RTL run while the reset is still low, so that run
-  masks them for two cycles, as the regression does.
+* `make gate` ran on the netlist of this RTL with the default build only
+  and without resets in mid-traffic, errors, power states or messages. Two
+  assertions (`a_addr_in_range` in `tls_ram_1p`, `a_last_in_range` in
+  `tls_xbar_sched`) fail at the first clock edge under random initial
+  state in the gate testbench's RTL run while the reset is still low, so
+  that run masks them for two cycles, as the regression does.
 * Layout: five units are laid out (table above). `tls_credit` and `tls_cfg`
   changed with the fixes of the design review's last table and were not
   laid out again, so the attempts below are of the RTL before them.
