@@ -973,9 +973,11 @@ macros have one timing corner, which is used at both.
 
 The target prints the cell count, the macro count and the worst setup and
 hold slack. It fails when the wrapper testbench fails, when synthesis or
-timing stops, and when the cell count, a macro, the slack figures or the path
-table are missing. Negative slack is reported, not failed on. The reports are
-in ``build/synth/timing``:
+timing stops, when the cell count, a macro, the slack figures, the path table
+or the setup check report are missing, when the setup check reports a pin,
+and on negative setup slack at the slow corner. Hold at the fast corner comes
+before hold repair and is reported only. The reports are in
+``build/synth/timing``:
 
 =======================  ================================================
 File                     Contents
@@ -1009,7 +1011,10 @@ for a unit with a port, its ``PORT`` parameter from ``TLS_PORT``. The unit
 takes its configuration from ``CFG_DEFAULT``, which ``TLS_NUM_DSP`` and
 ``TLS_MPS`` choose as in synthesis, so no wrapper is needed. ``syn/pnr.sdc``
 gives every unit the clock and the port budgets of ``syn/constraint.sdc``,
-both corners at 1875 ps. The unit reset comes from the core reset
+both corners at 1875 ps. The clock is defined on ``clk_i`` and on the gated
+datapath clock port of ``tls_xbar_egress`` (``eg_clk_i``) as one clock,
+because the top level drives that port from ``clk_i`` through a clock gate,
+and neither port gets an input delay. The unit reset comes from the core reset
 synchronizer at the top level and is timed like any other input.
 
 ``PNR_UNITS`` lists the units, a per-port unit with its port after a colon
@@ -1035,7 +1040,15 @@ hold WC, hold BC        ``6_hold_wc.rpt``, ``6_hold_bc.rpt``
 cells                   standard cells of ``6_report.json``
 area, utilization       ``6_report.json``
 DRC                     router violations of ``5_2_route.json``
+untimed                 pins that OpenSTA ``check_setup -verbose`` flags
+                        (unclocked registers, unconstrained endpoints,
+                        loops), written to ``6_check_setup.rpt`` by the
+                        final report step
 ======================  ===================================================
+
+A unit fails when a slack is negative, when the router left a violation or
+an unrouted net, or when the setup check flags a pin or its report is
+missing or cannot be read.
 
 The setup and hold reports hold one path for each path group (clock and
 asynchronous), and the table takes the worst of them. Every path of a report
