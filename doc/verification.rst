@@ -826,10 +826,12 @@ switch's own credits must be back at their advertised values when idle. A
 5,000-cycle watchdog and a 1,500-cycle limit per step stop a hang.
 ``TEST PASSED`` is printed only when every step and check ran.
 
-On the netlist of this RTL (645,943 cells) the build took 78 s and the
-simulation 212 s. Every port opened at cycle 15, configuration was done at
-cycle 189 and traffic at cycle 298, and all 60 expected TLPs, 14 reads and
-22 writes were checked in 362 cycles.
+On the netlist of this RTL (644,080 cells) the build took 62 s and the
+simulation 148 s. Every port opened at cycle 16, configuration was done at
+cycle 191 and traffic at cycle 298, and all 60 expected TLPs, 14 reads and
+22 writes were checked in 362 cycles. A downstream ``hot_reset_out`` may be
+high only in the three cycles after upstream ``link_up`` was low or its
+``link_state`` showed hot reset, which the test's link bring-up causes.
 
 The run left out resets in mid-traffic, the RX error flag, length errors,
 UR and CA answers, power states, messages, INTx and backpressure on the

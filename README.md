@@ -204,7 +204,7 @@ Outside continuous integration:
 | `make model` | the Murphi models with rumur (`apt-get install rumur`) |
 | `make synth` | synthesis and timing of the default build with OpenROAD-flow-scripts (`FLOW_HOME`); fails on a negative setup slack at the slow corner, while hold at the fast corner is before hold repair and only reported (`make synth-check` repeats this last step on the reports) |
 | `make pnr` | place and route of the default build's units one at a time (`PNR_UNITS`), and a table of their slack, size, router DRC, routing and timing checks; a unit fails on a negative slack, a router DRC violation, a route log that does not show every net routed, or an unclocked register or unconstrained endpoint |
-| `make gate` | the synthesized netlist from unknown state in Icarus through reset and a short traffic test (`GATE_NETLIST` names another netlist); 78 s to build and 212 s to run |
+| `make gate` | the synthesized netlist from unknown state in Icarus through reset and a short traffic test (`GATE_NETLIST` names another netlist); 62 s to build and 148 s to run in the last run |
 
 ## Known issues
 
