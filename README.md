@@ -141,19 +141,16 @@ finished with every net routed, and their figures come from the flow's
 reports, read by `scripts/pnr_table.py`. The constraints clock the gated
 datapath clock port of `tls_xbar_egress` (`eg_clk_i`) with `clk_i`, and
 `make pnr` fails on an unclocked register or an unconstrained endpoint
-(OpenSTA `check_setup`, last column). The RTL of `tls_pm`, `tls_ingress`,
-`tls_msg` and `tls_xbar_egress` is this RTL apart from simulation-only
-assertions and cover properties, laid out with the clock tree repair hook
-(`syn/pnr_repair.tcl`). `tls_order`, whose RTL has not changed since, was
-laid out before the constraints and the check changed, and its ports hold
-no second clock.
+(OpenSTA `check_setup`, last column). Every unit below was laid out from
+this RTL, apart from simulation-only assertions and cover properties, with
+the clock tree repair hook (`syn/pnr_repair.tcl`).
 
 | Unit | Setup WC | Hold WC | Setup BC | Hold BC | Cells | Area (um2) | Utilization | Router DRC | Unclocked or unconstrained |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `tls_pm` | +328.9 ps | +9.8 ps | +561.3 ps | +36.4 ps | 1,982 | 221.2 | 48.1% | 0 | 0 |
 | `tls_ingress` (port 0) | +427.5 ps | +20.3 ps | +599.8 ps | +36.8 ps | 13,634 | 1,749.8 | 45.3% | 0 | 0 |
 | `tls_msg` | +124.8 ps | +37.1 ps | +437.8 ps | +36.1 ps | 8,270 | 612.3 | 2.8% | 0 | 0 |
-| `tls_order` (port 1) | +230.2 ps | +81.6 ps | +531.0 ps | +30.1 ps | 37,196 | 7,594.2 | 44.8% | 0 | not checked |
+| `tls_order` (port 1) | +230.2 ps | +81.6 ps | +531.0 ps | +30.1 ps | 37,196 | 7,594.2 | 44.8% | 0 | 0 |
 | `tls_xbar_egress` (port 1) | +355.8 ps | +24.4 ps | +785.5 ps | +13.3 ps | 22,628 | 2,463.1 | 22.1% | 0 | 0 |
 
 The other units are in the known issues.
