@@ -85,13 +85,13 @@ ordering queues. Runs that still fail are in the known issues.
   it before the reset is gone, and a reset marker applies the port's INTx
   release and PME_TO_Ack in order behind its earlier posted writes. An
   upstream link down or hot reset link state sends a hot reset on every
-  downstream port. The core reset synchronizer is cleared from a flop, never
-  from a decode of the link inputs, and the sticky AER registers hold while
-  a whole-switch reset can fall. The ports' handshakes open from a flop of
-  their own after a core reset, so the reset net is never data. A TLP sees a port as it was when its own port
-  took the TLP's first 256 bits, however long it then waits ahead of the
-  buffer, so a TLP taken before a peer's reset never reaches the device
-  that comes up after it.
+  downstream port. The core reset synchronizer is cleared from a flop,
+  never from a decode of the link inputs, and the sticky AER registers hold
+  while a whole-switch reset can fall. The ports' handshakes open from a
+  flop of their own after a core reset, so the reset net is never data. A
+  TLP sees a port as it was when its own port took the TLP's first 256
+  bits, however long it then waits ahead of the buffer, so a TLP taken
+  before a peer's reset never reaches the device that comes up after it.
 * Builds with 2, 4 and 8 downstream ports and Max_Payload_Size of 128, 256
   and 512 bytes.
 
@@ -305,23 +305,23 @@ Outside continuous integration:
 * Layout: five units are laid out (table above). `tls_credit` and `tls_cfg`
   changed with the fixes of the design review's last table and were not
   laid out again, so the attempts below are of the RTL before them.
-  `tls_credit` of port 1 (66,555 cells) misses after two attempts: the first stopped in clock tree
-  synthesis (two clock buffers could not be placed), and the second, with
-  the repair hook, ended hold repair unable to repair, at -240.8 ps
-  (estimated after placement) into `marker_due_q`. `tls_cfg` misses after
-  two attempts: the first stopped at the resizer's hold buffer limit (-200.5
-  ps on macro write data paths), and the second passed clock tree synthesis
-  and global routing with no setup violation but was stopped in detailed
-  routing after 96 minutes, with 14,859 violations left after the first
-  pass, to free memory for the synthesis of this RTL. `tls_credit_track`
-  (port 0) has not finished a layout. The whole `tls_xbar`, port 0's
-  `tls_credit` and its `tls_credit_store` (about 88,000 cells) were not run,
-  because they need more memory than these machines have. Hold misses on
-  input paths come from port budgets timed from the ideal clock while a
-  unit's flops sit at the end of its clock tree, which the repair hook
-  answers with hold buffers. The flow also warns that the BC arcs of the XOR
-  and XNOR cells do not match the WC ones (STA-1111), which may leave those
-  arcs untimed at BC.
+  `tls_credit` of port 1 (66,555 cells) misses after two attempts: the
+  first stopped in clock tree synthesis (two clock buffers could not be
+  placed), and the second, with the repair hook, ended hold repair unable
+  to repair, at -240.8 ps (estimated after placement) into `marker_due_q`.
+  `tls_cfg` misses after two attempts: the first stopped at the resizer's
+  hold buffer limit (-200.5 ps on macro write data paths), and the second
+  passed clock tree synthesis and global routing with no setup violation
+  but was stopped in detailed routing after 96 minutes, with 14,859
+  violations left after the first pass, to free memory for a synthesis
+  run. `tls_credit_track` (port 0) has not finished a layout. The
+  whole `tls_xbar`, port 0's `tls_credit` and its `tls_credit_store` (about
+  88,000 cells) were not run, because they need more memory than these
+  machines have. Hold misses on input paths come from port budgets timed
+  from the ideal clock while a unit's flops sit at the end of its clock
+  tree, which the repair hook answers with hold buffers. The flow also
+  warns that the BC arcs of the XOR and XNOR cells do not match the WC ones
+  (STA-1111), which may leave those arcs untimed at BC.
 * One functional bin is not hit (a Secondary Bus Reset of an idle
   downstream port), which `aer_enables` and `reset_hot_phase` hit before
   the take-time routing changes, for a reason not yet found.
@@ -334,8 +334,8 @@ Outside continuous integration:
   cover windows, the wake and `fc_init_ready` changes or the fixes of the
   design review's last table, because no draw was made after them.
 * `make coverage` runs outside continuous integration (14 minutes with
-  three jobs in the last run), although the requirements place coverage in it, to keep
-  continuous integration near half an hour.
+  three jobs in the last run), although the requirements place coverage in
+  it, to keep continuous integration near half an hour.
 * Continuous integration aims at half an hour on 8 cores. The last
   `.ci/run` on a fresh clone with an empty home folder and compiler cache
   passed in 1079 s (18 minutes) while a synthesis run shared the 8-core
