@@ -1,7 +1,6 @@
     // LOOK-ALIKE CONFIGURATION TARGETS, PME_TO_ACK CODE, UPSTREAM BRIDGE STATE, LONG BROADCASTS
 
     localparam int unsigned REG_CACHE_LINE = 3;
-    localparam int unsigned REG_POWER = 17;
     localparam bit [63:0] LOOKALIKE_WINDOW_BYTES = 64'h100_0000;
     localparam bit [31:0] LOOKALIKE_DATA = 32'h6600_0000;  // 0x66 in register bits 7:0
     localparam bit [15:0] LOOKALIKE_VENDOR = 16'h000c;  // puts register 3 in dword 2 bits 7:2
@@ -287,7 +286,7 @@
       int unsigned tag;
       enumerate_clean();
       settle();
-      bridge_wr(0, REG_POWER, 32'h0000_0003);
+      bridge_wr(0, POWER_STATE_DW, 32'h0000_0003);
       root.req.foreign_ok = 1;
       settle();
       for (int p = 1; p < NUM_PORTS; p++) begin
@@ -316,7 +315,7 @@
       for (int p = 1; p < NUM_PORTS; p++) expect_status_bit(p, 20, 1, "d3hot_upstream");
       root.req.foreign_ok = 0;
 
-      bridge_wr(0, REG_POWER, 32'h0000_0000);
+      bridge_wr(0, POWER_STATE_DW, 32'h0000_0000);
       settle();
       for (int p = 1; p < NUM_PORTS; p++) begin
         tb_requester r = env.ep[p].req;
