@@ -31,8 +31,15 @@ Conventions
 
 * Every stream is valid/ready. A word moves in a cycle where both are high.
   Once valid is high, neither valid nor the data may change until the word
-  moves. Ready may depend on valid, never the other way round. The offer of
-  generated messages to egress 0 is the one exception (Internal source).
+  moves. Ready may depend on valid, never the other way round. There are two
+  exceptions. The offer of generated messages to egress 0 can be withdrawn
+  (Internal source). A port's edge closes in the cycle a reset condition
+  appears, before the units behind it are reset (one cycle later for a
+  whole-switch reset, after the drain for a port reset), and takes away a
+  receive beat offered to the upsizer or to port 0's ingress and a transmit
+  beat offered to the DLL. The edge then stays closed until that reset. The
+  stream assertions of ``tls_ingress``, ``tls_xbar_upsize`` and ``tls_switch``
+  allow exactly this.
 * Resets are active low and asynchronous (``rst_ni``). ``port_rst_i`` is a
   synchronous clear of one downstream port and is held for as long as the
   port is in reset. No port accepts a transfer while it is in either reset.

@@ -662,14 +662,20 @@ module tls_ingress
   /* verilator lint_off SYNCASYNCNET */  // disable iff samples the asynchronous reset on purpose
   logic in_open_q;
   logic out_open_q;
+  logic in_wait_q;  // a beat offered and not taken
+  logic in_gone_q;  // an offered beat was withdrawn since the last reset
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       in_open_q  <= 1'b0;
       out_open_q <= 1'b0;
+      in_wait_q  <= 1'b0;
+      in_gone_q  <= 1'b0;
     end else if (port_rst_i) begin
       in_open_q  <= 1'b0;
       out_open_q <= 1'b0;
+      in_wait_q  <= 1'b0;
+      in_gone_q  <= 1'b0;
     end else begin
       if (in_fire) begin
         in_open_q <= !in_beat_i.eop;
@@ -677,15 +683,26 @@ module tls_ingress
       if (out_fire) begin
         out_open_q <= !out_word_o.eop;
       end
+      in_wait_q <= in_valid_i && !in_ready_o;
+      if (in_wait_q && !in_valid_i) begin
+        in_gone_q <= 1'b1;
+      end
     end
   end
 
+  // The port closes in the cycle its reset condition appears, before this unit is reset, and
+  // takes an offered beat away. That is the only withdrawal, and the port stays closed until
+  // the reset.
   a_in_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni || port_rst_i)
-      in_valid_i && !in_ready_o |=> in_valid_i && $stable(
+      in_valid_i && !in_ready_o |=> !in_valid_i || $stable(
       in_beat_i
   ))
   else $error("tls_ingress: input beat changed before it was taken");
+
+  a_in_closed_after_withdrawal :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || port_rst_i) in_gone_q |-> !in_valid_i)
+  else $error("tls_ingress: input beat offered after a withdrawal without a reset");
 
   a_in_framing :
   assert property (@(posedge clk_i) disable iff (!rst_ni || port_rst_i)

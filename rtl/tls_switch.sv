@@ -823,11 +823,13 @@ module tls_switch
   assert property (@(posedge clk_i) disable iff (!por_rst_n)
       !core_rst_n |-> !up_rsp_o.rx_ready && !up_rsp_o.tx_valid && !up_rsp_o.fc_out_valid);
 
+  // The beat is abandoned when the port closes for a whole-switch reset condition, one cycle
+  // before core_rst_n falls.
   a_tx_stable_until_ready :
   assert property (@(posedge clk_i) disable iff (!core_rst_n)
-      up_rsp_o.tx_valid && !up_req_i.tx_ready |=> up_rsp_o.tx_valid && $stable(
+      up_rsp_o.tx_valid && !up_req_i.tx_ready |=> !edge_open[0] || (up_rsp_o.tx_valid && $stable(
       up_rsp_o.tx_data
-  ));
+  )));
 `endif
 
 endmodule

@@ -139,11 +139,36 @@ module tls_xbar_upsize
   assert property (@(posedge clk_i) disable iff (!rst_ni) take && half_q |-> !in_sop_i)
   else $error("tls_xbar_upsize: TLP starts in the upper half of a word");
 
+  // The port closes in the cycle its reset condition appears, before this unit is reset, and
+  // takes an offered beat away. That is the only withdrawal, and the port stays closed until
+  // the reset.
+  logic in_wait_q;  // a beat offered and not taken
+  logic in_gone_q;  // an offered beat was withdrawn since the last reset
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_wait_q <= 1'b0;
+      in_gone_q <= 1'b0;
+    end else if (port_rst_i) begin
+      in_wait_q <= 1'b0;
+      in_gone_q <= 1'b0;
+    end else begin
+      in_wait_q <= in_valid_i && !in_ready_o;
+      if (in_wait_q && !in_valid_i) begin
+        in_gone_q <= 1'b1;
+      end
+    end
+  end
+
   a_in_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni || port_rst_i)
-      in_valid_i && !in_ready_o |=> in_valid_i && $stable(
+      in_valid_i && !in_ready_o |=> !in_valid_i || $stable(
       in_data_i
   ));
+
+  a_in_closed_after_withdrawal :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || port_rst_i) in_gone_q |-> !in_valid_i)
+  else $error("tls_xbar_upsize: receive beat offered after a withdrawal without a reset");
 `endif
 
 endmodule
