@@ -611,6 +611,23 @@ turn_off_long            a PME_Turn_Off of ten dwords reaches every downstream
                          with the devices silent or answering. Unlock with one
                          and six data dwords frees a locked egress, nothing is
                          logged, and a standard PME_Turn_Off is answered once
+reset_rx_held_link       a Type 1 configuration write and a 32-dword memory
+                         write follow each other at port 0, which takes two
+                         beats of the write and holds ``rx_ready`` low under
+                         the third. Upstream ``link_up`` falls after 1 to 4
+                         stalled cycles while the DLL still offers the beat,
+                         one round per count, each to another bridge. Every
+                         port must come back and carry writes and reads both
+                         ways and peer to peer
+reset_rx_held_hot        as ``reset_rx_held_link``, with upstream
+                         ``hot_reset`` high
+reset_rx_held_state      as ``reset_rx_held_link``, with the upstream link in
+                         hot reset
+reset_tx_held            port 0's DLL holds ``tx_ready`` low under the first
+                         beat of a 16-dword write from a downstream port for 1
+                         to 3 cycles before each of the three upstream
+                         conditions appears, nine rounds. Every port must come
+                         back and carry traffic as above
 =======================  ==========================================================
 
 Each reset test sends a request in the first cycle the port accepts after
@@ -692,7 +709,8 @@ list also runs ``throughput``, ``wake_traffic``, ``wake_up_link``,
 ``pme_ack_link``, ``pme_join_answer``, ``fail_bcast_early``,
 ``bcast_poison``, ``reset_rx_drain``, ``reset_up_hot_below``,
 ``reset_open_cycle``, ``wrr_runs``, ``cfg_decode_type``,
-``cfg_decode_reset`` and ``turn_off_long``. ``reset_held_route``,
+``cfg_decode_reset``, ``turn_off_long`` and the four tests from
+``reset_rx_held_link`` to ``reset_tx_held``. ``reset_held_route``,
 ``reset_held_peer``, ``reset_held_more``, ``reset_held_upsize``,
 ``review_window_wait``, ``review_exit_routed`` and ``review_init_wait`` run
 only with eight downstream ports, where their case exists.

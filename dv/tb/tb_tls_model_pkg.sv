@@ -124,6 +124,10 @@ package tb_tls_model_pkg;
     bit hot_reset_out;  // hot_reset_out of the switch in the last cycle
     longint unsigned cond_last;  // last cycle the port's link showed a reset condition
     longint unsigned core_rst_last;  // last cycle rst_ni was low
+    bit rx_valid_now;  // handshake signals of the cycle in progress, set before each tick
+    bit rx_ready_now;
+    bit tx_valid_now;
+    bit tx_ready_now;
 
     // credits of the switch at this port
     int unsigned sw_values_seen;
@@ -203,6 +207,10 @@ package tb_tls_model_pkg;
       hot_reset_out = 0;
       cond_last = 0;
       core_rst_last = 0;
+      rx_valid_now = 0;
+      rx_ready_now = 0;
+      tx_valid_now = 0;
+      tx_ready_now = 0;
       clear_switch_credits();
       rx_offered = 0;
       rx_taken = 0;

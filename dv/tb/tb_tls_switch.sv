@@ -220,6 +220,20 @@ module tb_tls_switch;
     return busy;
   endfunction
 
+  // Handshake signals of the cycle in progress, so a test can act in the cycle it sees them
+  function automatic void publish_handshakes();
+    model.port[0].rx_valid_now = up_rx_valid;
+    model.port[0].rx_ready_now = up_rsp.rx_ready;
+    model.port[0].tx_valid_now = up_rsp.tx_valid;
+    model.port[0].tx_ready_now = up_tx_ready;
+    for (int d = 0; d < NUM_DSP; d++) begin
+      model.port[d+1].rx_valid_now = dn_req[d].rx_valid;
+      model.port[d+1].rx_ready_now = dn_rsp[d].rx_ready;
+      model.port[d+1].tx_valid_now = dn_rsp[d].tx_valid;
+      model.port[d+1].tx_ready_now = dn_req[d].tx_ready;
+    end
+  endfunction
+
   // CHECKER
   // Runs between clock edges: predictions, scoreboard, exit bound and watchdog.
   logic [1:0] prev_up_pm_req;
@@ -228,6 +242,7 @@ module tb_tls_switch;
     if (env != null && model != null) begin
       model.track_liveness();
       env.step();
+      publish_handshakes();
       for (int p = 0; p < NUM_PORTS; p++) begin
         automatic tb_port_ctl c = model.port[p];
         automatic tb_expect   late = model.wake_overdue(p);

@@ -1320,6 +1320,7 @@ package tb_tls_test_pkg;
     `include "tb_tls_tests_review_b.svh"
     `include "tb_tls_tests_review_a.svh"
     `include "tb_tls_tests_fixes_a.svh"
+    `include "tb_tls_tests_close.svh"
 
     task run();
       wait_cycles(3);
@@ -1488,6 +1489,10 @@ package tb_tls_test_pkg;
         "d3hot_upstream": test_d3hot_upstream();
         "acs_redirect_bme": test_acs_redirect_bme();
         "turn_off_long": test_turn_off_long();
+        "reset_rx_held_link": test_reset_rx_held_link();
+        "reset_rx_held_hot": test_reset_rx_held_hot();
+        "reset_rx_held_state": test_reset_rx_held_state();
+        "reset_tx_held": test_reset_tx_held();
         default: $fatal(1, "no test named %s", test_name);
       endcase
       finish_test();
