@@ -44,6 +44,15 @@ package tb_tls_model_pkg;
 
   longint unsigned cycle;  // core clock cycles since time 0
 
+  // Handshakes of a port whose stalls the link BFM records
+  typedef enum int {
+    STALL_RX,  // rx_valid with rx_ready low
+    STALL_TX,  // tx_valid with tx_ready low
+    STALL_FC,  // fc_out_valid with fc_out_ready low
+    STALL_PM,  // pm_req up without an answer
+    STALL_KINDS
+  } tb_stall_e;
+
   function automatic int unsigned rand_range(int unsigned low, int unsigned high);
     if (high <= low) return low;
     return $urandom_range(high, low);
@@ -85,7 +94,7 @@ package tb_tls_model_pkg;
     bit wake;  // the partner leaves L0s or L1 with nothing to send
     bit link_enable;
     bit eager;  // offer the next TLP at once, held across the end of a reset
-    bit hot_reset_drive;
+    bit hot_reset_drive;  // port 0: hot reset from the root; downstream: the link in hot reset
     int unsigned hold_beat;  // stop a TLP before this beat until cleared, zero for none
     int unsigned rate_num;  // link rate: rate_num of every rate_den cycles carry a beat
     int unsigned rate_den;  // zero for no pacing
@@ -128,6 +137,10 @@ package tb_tls_model_pkg;
     bit rx_ready_now;
     bit tx_valid_now;
     bit tx_ready_now;
+    bit closed;  // the port showed a reset or fc_init_ready low in the last cycle
+    longint unsigned close_rise;  // last cycle the port began to show that
+    longint unsigned stall_since[STALL_KINDS];  // first cycle of the latest run of stalls
+    longint unsigned stall_last[STALL_KINDS];  // last cycle of that run
 
     // credits of the switch at this port
     int unsigned sw_values_seen;
@@ -211,6 +224,12 @@ package tb_tls_model_pkg;
       rx_ready_now = 0;
       tx_valid_now = 0;
       tx_ready_now = 0;
+      closed = 1;
+      close_rise = 0;
+      foreach (stall_since[k]) begin
+        stall_since[k] = 0;
+        stall_last[k]  = 0;
+      end
       clear_switch_credits();
       rx_offered = 0;
       rx_taken = 0;
@@ -247,6 +266,17 @@ package tb_tls_model_pkg;
       partner_data[1]  = npd;
       partner_hdr[2]   = cplh;
       partner_data[2]  = cpld;
+    endfunction
+
+    function void note_stall(tb_stall_e kind, bit stalled, longint unsigned now);
+      if (!stalled) return;
+      if (stall_last[kind] + 1 != now) stall_since[kind] = now;
+      stall_last[kind] = now;
+    endfunction
+
+    // The handshake was stalled from at least two cycles before cycle when to the cycle before it
+    function bit stalled_into(tb_stall_e kind, longint unsigned when);
+      return stall_since[kind] + 2 <= when && stall_last[kind] + 1 >= when;
     endfunction
 
     function void send(tb_tlp t);

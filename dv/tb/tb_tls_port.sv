@@ -183,6 +183,7 @@ module tb_tls_port
       for (int c = 0; c < 3; c++) eager_owed[c] = 0;
     end else if (ctl != null) begin
       if (rx_valid) ctl.rx_offered++;
+      ctl.note_stall(STALL_RX, rx_valid && !rx_ready, cycle);
       ctl.rx_open = rx_ready;
       ctl.rx_first_wait = rx_valid && rx_sop && !rx_ready;
       ctl.rx_sample = cycle;
@@ -411,6 +412,7 @@ module tb_tls_port
         end
       end
 
+      ctl.note_stall(STALL_TX, tx_valid && !tx_ready, cycle);
       tx_hold = tx_valid && !tx_ready && !port_in_reset();
       tx_hold_data = tx_data;
       tx_hold_count = tx_dw_count;
@@ -498,6 +500,7 @@ module tb_tls_port
       prev_fc_init_ready <= 1'b0;
     end else if (ctl != null) begin
       ctl.fc_init_ready = fc_init_ready;
+      ctl.note_stall(STALL_FC, fc_out_valid && !fc_out_ready, cycle);
 
       // switch credit values
       if (fc_out_valid && (!fc_init_ready || port_in_reset()) && fc_out_ready)
@@ -668,6 +671,9 @@ module tb_tls_port
       pm_refuse <= 1'b0;
       hot_reset <= (PORT == 0) && ctl.hot_reset_drive && ctl.hot_reset_mode != 2;
       if (port_in_reset()) ctl.cond_last = cycle;
+      ctl.note_stall(STALL_PM, pm_req != 2'd0, cycle);
+      if ((port_in_reset() || !fc_init_ready) && !ctl.closed) ctl.close_rise = cycle;
+      ctl.closed = port_in_reset() || !fc_init_ready;
       if (!core_rst_n) ctl.core_rst_last = cycle;
       ctl.hot_reset_out = (PORT != 0) && hot_reset_out;
 
@@ -687,6 +693,10 @@ module tb_tls_port
       if (prev_pm_exit && !pm_exit && link_up && !port_in_reset() && !switch_in_reset() &&
           link_state != 3'(LINK_L0))
         $fatal(1, "[%0d] port %0d: pm_exit dropped in link state %0d", cycle, PORT, link_state);
+      // A reset of the port or of the whole switch ends a request that has no answer yet
+      if (pm_phase == PM_WAIT && pm_req == 2'd0 &&
+          (port_in_reset() || switch_in_reset() || !fc_init_ready))
+        pm_phase = PM_IDLE;
       if (pm_phase == PM_WAIT && pm_req != 2'(pm_kind))
         $fatal(
             1,
@@ -707,7 +717,7 @@ module tb_tls_port
           link_up <= 1'b1;
           link_state <= 3'(LINK_L0);
         end else train_count--;
-      end else if ((PORT != 0 && hot_reset_out) ||
+      end else if ((PORT != 0 && (hot_reset_out || ctl.hot_reset_drive)) ||
                    (PORT == 0 && ctl.hot_reset_drive && ctl.hot_reset_mode != 1)) begin
         link_state <= 3'(LINK_HOT_RESET);
         hot_count = ctl.quick_hot_exit ? 0 : rand_range(2, 6);

@@ -1321,6 +1321,7 @@ package tb_tls_test_pkg;
     `include "tb_tls_tests_review_a.svh"
     `include "tb_tls_tests_fixes_a.svh"
     `include "tb_tls_tests_close.svh"
+    `include "tb_tls_tests_close_dn.svh"
 
     task run();
       wait_cycles(3);
@@ -1353,6 +1354,9 @@ package tb_tls_test_pkg;
         "review_reset_rx", "review_np_blocked_peer": review_c_pre_reset();
         "review_window_wait": review_b_pre_reset();
         "review_exit_routed", "review_init_wait": held_route_pre_reset();
+        "close_dn_rx_up_link", "close_dn_rx_up_hot", "close_dn_rx_up_state", "close_dn_rx_link",
+            "close_dn_rx_state", "close_dn_rx_sbr", "close_dn_rx_up_sbr", "close_dn_rx_hold":
+        close_pre_reset();
         default: ;
       endcase
       reset_dut();
@@ -1493,6 +1497,19 @@ package tb_tls_test_pkg;
         "reset_rx_held_hot": test_reset_rx_held_hot();
         "reset_rx_held_state": test_reset_rx_held_state();
         "reset_tx_held": test_reset_tx_held();
+        "close_dn_rx_up_link": test_close_dn_rx(CLOSE_UP_LINK);
+        "close_dn_rx_up_hot": test_close_dn_rx(CLOSE_UP_HOT);
+        "close_dn_rx_up_state": test_close_dn_rx(CLOSE_UP_STATE);
+        "close_dn_rx_link": test_close_dn_rx(CLOSE_LINK);
+        "close_dn_rx_state": test_close_dn_rx(CLOSE_STATE);
+        "close_dn_rx_sbr": test_close_dn_rx(CLOSE_SBR);
+        "close_dn_rx_up_sbr": test_close_dn_rx(CLOSE_UP_SBR);
+        "close_dn_rx_hold": test_close_dn_rx_hold();
+        "close_dn_tx": test_close_dn_tx();
+        "close_dn_fc": test_close_dn_fc();
+        "close_up_fc": test_close_up_fc();
+        "close_dn_pm": test_close_dn_pm();
+        "close_up_pm": test_close_up_pm();
         default: $fatal(1, "no test named %s", test_name);
       endcase
       finish_test();
