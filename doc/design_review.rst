@@ -444,10 +444,10 @@ Faults found at the ports
 
 These faults were shown at the ports of ``tls_switch`` with a failing case
 each (rows 6 and 10 were found by reading the RTL and the layout
-constraints). They were fixed in the RTL or the flow, and the fixes have
-not been reviewed again from the documents alone. Every test in the last
-column failed on the RTL before its fix, apart from ``reset_aer_tear``
-(row 6), whose case needs the skew of a real reset tree.
+constraints). They were fixed in the RTL, its assertions, the testbench or
+the flow, and the fixes have not been reviewed again from the documents
+alone. Every test in the last column failed before its fix, apart from
+``reset_aer_tear`` (row 6), whose case needs the skew of a real reset tree.
 
 ==  ==========================================================  ========  ====================================================  ==========================
 #   Failing case                                                Severity  Fix                                                    Covered by
@@ -483,4 +483,11 @@ column failed on the RTL before its fix, apart from ``reset_aer_tear``
 10  The unit layout of ``tls_xbar_egress`` left the registers   minor     the unit constraints clock ``eg_clk_i`` with           ``make pnr`` (check_setup
     on ``eg_clk_i`` unclocked, so their paths were not timed              ``clk_i``, and ``make pnr`` fails on an unclocked      in the layout table)
                                                                           register or unconstrained endpoint
+11  A reset condition in a cycle where port 0 holds             minor     the receive assertions of ``tls_ingress`` and         reset_rx_held_link,
+    ``rx_ready`` low under an offered beat (behind a                      ``tls_xbar_upsize`` accept the beat the closing port  reset_rx_held_hot,
+    configuration request), a downstream port does so (full               takes away and then require no beat until the unit's  reset_rx_held_state,
+    buffer), or port 0's DLL holds ``tx_ready`` low under one,            reset, and port 0's transmit assertion accepts the    reset_tx_held, the seven
+    stops the simulation on a stream assertion, because the               abandoned beat. The link BFM ends a power request     close_dn_rx tests,
+    port closes before the logic behind it is reset. The link             that a reset withdraws                                close_dn_pm, close_up_pm
+    BFM likewise fails a power request that a reset withdraws
 ==  ==========================================================  ========  ====================================================  ==========================

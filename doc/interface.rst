@@ -206,7 +206,9 @@ The switch requests a low-power state by driving ``pm_req`` until
 ``link_state`` to L0s or L1. The switch requests the way back by driving
 ``pm_exit`` until ``link_state`` shows L0. While ``link_state`` is not L0 the
 switch starts no TLP on that port, and the DLL keeps ``tx_ready`` low.
-``link_up`` low means the data link layer is down. Power management is covered
+A reset of the port or of the whole switch ends an outstanding request
+without an answer: ``pm_req`` falls in the cycle after the reset condition
+appears. ``link_up`` low means the data link layer is down. Power management is covered
 in its own section below.
 
 Routing

@@ -37,6 +37,13 @@ it can stop ``tx_ready`` before a chosen beat, bring a link up or out of hot
 reset in the first cycle it is allowed, and drive ``hot_reset`` and the hot
 reset link state of port 0 apart.
 
+The link BFM fails when ``pm_req`` changes before the partner has answered,
+unless the port or the whole switch is in reset or ``fc_init_ready`` is low.
+A request ended by a reset is not answered. The BFM does not check the cycle
+in which ``pm_req`` falls. It can also put a downstream link into hot reset
+by itself, and it records, for every port, the cycles in which each of its
+handshakes stalls and the cycle in which the port closes.
+
 As a real DLL does, the link BFM sends InitFC values again only after its link
 has been down or in hot reset, or after ``rst_ni``. A port reset that the link
 never showed fails the test once ``fc_init_ready`` has been high for a cycle.
@@ -628,6 +635,40 @@ reset_tx_held            port 0's DLL holds ``tx_ready`` low under the first
                          to 3 cycles before each of the three upstream
                          conditions appears, nine rounds. Every port must come
                          back and carry traffic as above
+close_dn_rx_up_link      port 1's buffer is filled as in ``reset_held_upsize``,
+                         and writes that end with ``rx_err`` fill its decode
+                         pipeline and width converter until ``rx_ready`` is low
+                         under an offered beat. After at least 8 stalled
+                         cycles upstream ``link_up`` falls. Every port must
+                         come back and carry traffic
+close_dn_rx_up_hot       as ``close_dn_rx_up_link``, with upstream ``hot_reset``
+                         high
+close_dn_rx_up_state     as ``close_dn_rx_up_link``, with the upstream link in
+                         hot reset
+close_dn_rx_link         as ``close_dn_rx_up_link``, with port 1's own
+                         ``link_up`` low
+close_dn_rx_state        as ``close_dn_rx_up_link``, with port 1's link in hot
+                         reset
+close_dn_rx_sbr          as ``close_dn_rx_up_link``, with Secondary Bus Reset
+                         set in bridge 1
+close_dn_rx_up_sbr       as ``close_dn_rx_up_link``, with Secondary Bus Reset
+                         set in B0
+close_dn_rx_hold         the stall of ``close_dn_rx_up_link`` held for 40 cycles
+                         with no reset, then released
+close_dn_tx              a downstream DLL holds ``tx_ready`` low under the
+                         first or second beat of a TLP for at least 8 cycles,
+                         then each of the seven conditions of the
+                         ``close_dn_rx`` tests closes the port in turn. Every
+                         port must come back and carry traffic
+close_dn_fc              as ``close_dn_tx``, with a downstream DLL holding
+                         ``fc_out_ready`` low under an offered UpdateFC
+close_up_fc              as ``close_dn_fc`` at port 0, with the three upstream
+                         conditions
+close_dn_pm              as ``close_dn_tx``, with a downstream L0s or L1
+                         request that the partner answers only after 3000
+                         cycles
+close_up_pm              as ``close_dn_pm`` at port 0, with an L0s request and
+                         the three upstream conditions
 =======================  ==========================================================
 
 Each reset test sends a request in the first cycle the port accepts after
@@ -712,8 +753,9 @@ list also runs ``throughput``, ``wake_traffic``, ``wake_up_link``,
 ``cfg_decode_reset``, ``turn_off_long`` and the four tests from
 ``reset_rx_held_link`` to ``reset_tx_held``. ``reset_held_route``,
 ``reset_held_peer``, ``reset_held_more``, ``reset_held_upsize``,
-``review_window_wait``, ``review_exit_routed`` and ``review_init_wait`` run
-only with eight downstream ports, where their case exists.
+``review_window_wait``, ``review_exit_routed``, ``review_init_wait``, the
+seven ``close_dn_rx`` tests and ``close_dn_rx_hold`` run only with eight
+downstream ports, where their case exists.
 
 Power figures
 -------------

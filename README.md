@@ -123,7 +123,11 @@ regression list (verification document, Coverage).
 Synthesis of the default build for ASAP7 at 533 MHz (`make synth`, before
 placement, ideal clocks), on this RTL. The run meets the setup target at the
 slow corner, and OpenSTA's setup check finds no unclocked or unconstrained
-path.
+path. The RTL changed after this run only inside its simulation-only
+sections (stream assertions and their helper registers). Preprocessed with
+`SYNTHESIS` defined, every RTL file reads the same as for the run, so the
+netlist, the gate-level run and the unit layouts below stand for it, and
+they were not run again.
 
 | Figure | Value |
 | --- | --- |
@@ -237,6 +241,24 @@ Outside continuous integration:
   link inputs that the registered request removes.
 * `pm_req` and `pm_exit` keep their values in the cycle a whole-switch
   reset condition appears and fall in the next cycle with the core reset.
+  The link BFM accepts `pm_req` falling in any cycle while its port or the
+  switch is in reset or `fc_init_ready` is low, so the cycle that the
+  interface specification gives is not checked.
+* A downstream port's `rx_ready` can be held low under an offered beat only
+  with eight downstream ports (five stalled links holding failed requests),
+  so the `close_dn_rx` tests, which close a port in that state, run only in
+  that build. With fewer ports the buffer has room for every failed request
+  a port can hold.
+* Reads that a downstream port took whole before its own reset are still
+  forwarded, and their completions reach the device that came up after the
+  reset. The interface specification rules out only the switch's own UR
+  completions in that case, and the `close_dn_rx` tests accept the stray
+  completions at the new device.
+* The link BFM's transmit side keeps its record of an offered first beat
+  (cycle, header, busy flag, latency start) when a reset takes away a first
+  beat it never took, until the next TLP at that port ends. Nothing in the
+  testbench checks its own receive beats for stability while they wait,
+  because the BFM holds them by construction.
 * With a weight above 1, an egress that could choose in consecutive cycles
   waits one cycle when the source whose turn it is runs out of TLPs in
   mid-turn.
