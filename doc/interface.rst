@@ -208,8 +208,8 @@ The switch requests a low-power state by driving ``pm_req`` until
 switch starts no TLP on that port, and the DLL keeps ``tx_ready`` low.
 A reset of the port or of the whole switch ends an outstanding request
 without an answer: ``pm_req`` falls in the cycle after the reset condition
-appears. ``link_up`` low means the data link layer is down. Power management is covered
-in its own section below.
+appears. ``link_up`` low means the data link layer is down. Power management
+is covered in its own section below.
 
 Routing
 -------

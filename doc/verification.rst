@@ -755,7 +755,8 @@ list also runs ``throughput``, ``wake_traffic``, ``wake_up_link``,
 ``reset_held_peer``, ``reset_held_more``, ``reset_held_upsize``,
 ``review_window_wait``, ``review_exit_routed``, ``review_init_wait``, the
 seven ``close_dn_rx`` tests and ``close_dn_rx_hold`` run only with eight
-downstream ports, where their case exists.
+downstream ports, where their case exists. ``close_dn_tx``, ``close_dn_fc``,
+``close_up_fc`` and ``close_up_pm`` run only in the default build.
 
 Power figures
 -------------
