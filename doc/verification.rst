@@ -1913,11 +1913,10 @@ cycles at the earliest and marks the marker stale instead, which
 Results
 ~~~~~~~
 
-``make coverage JOBS=3`` ran every run of the regression list in the five
-coverage builds (342 runs) on this RTL in 14 minutes, with no unexpected
-failure, while a synthesis run and continuous integration shared the 8-core
-machine. The figures below are those of ``scripts/coverage.py`` over all
-342 runs.
+``make coverage JOBS=8`` ran every run of the regression list in the five
+coverage builds (370 runs) on this RTL in 5 minutes, with no unexpected
+failure, on the otherwise idle 8-core machine. The figures below are those
+of ``scripts/coverage.py`` over all 370 runs.
 
 ====================  ===========  ==================  ======
 Figure                Target       Measured            Met
@@ -2071,12 +2070,13 @@ end, more cores should shorten the run about in proportion, but we have not
 measured a run with every core of an idle machine.
 
 The last ``.ci/run``, on a fresh clone of this RTL with an empty home
-folder and compiler cache, passed in 1079 s: lint (with slang warnings as
-errors) and elaboration clean, both unit testbenches, 342 regression runs
+folder and compiler cache, passed in 984 s: lint (with slang warnings as
+errors) and elaboration clean, both unit testbenches, 370 regression runs
 with no unexpected failure and an empty known-failure list, the cocotb test
 (5 of 5), every proof of ``make formal``, the random run with its invariant
 twins and the 84 deliberate test bugs, and the 70 mutant rows with their
 unmutated baselines (67 killed, m15 proved equivalent, m03 and m13 waived).
-A synthesis run shared the 8-core machine (load average about 9), so the
-figure does not show the time on an idle machine or on two cores.
+For its first minutes two Verilator builds of a throwaway probe shared the
+8-core machine, so the figure does not show the time on an idle machine or
+on two cores.
 Compiling the Verilator models remains the largest share, as above.

@@ -111,7 +111,7 @@ ordering queues. Runs that still fail are in the known issues.
 
 | Check | Target | Result | Make target |
 | --- | --- | --- | --- |
-| RTL line coverage over the regression | 90% | 99.7% (1553 of 1557 measured lines), branches 99.4% (682 of 686), over all 342 runs | `make coverage` |
+| RTL line coverage over the regression | 90% | 99.7% (1553 of 1557 measured lines), branches 99.4% (682 of 686), over all 370 runs | `make coverage` |
 | functional cover bins | 90% | 99.9% (815 of 816), and every cover window hit | `make coverage` |
 | proofs of the ordering queue, credit counters and L1 coordination | proved, a bounded proof stating its depth | unbounded: L1 coordination (abc pdr), receive credit counters (k-induction, in `make formal`), ordering lists, unlink, hold and pass rules (k-induction, `make formal-long`). Bounded at 7 steps: the partner credit counters. The ordering pass rules also hold to 12 steps (abc bmc3, `make formal-long`). 84 deliberate test bugs each fail their proof | `make formal`, `make formal-long` |
 | mutants, each against the test in its row | every one killed, at most two waived | 70 rows: 67 killed, 1 proved equivalent, 2 waived | `make mutants` |
@@ -355,11 +355,13 @@ Outside continuous integration:
   value. No mutant row falls in the RTL of the take-time routing, the
   cover windows, the wake and `fc_init_ready` changes or the fixes of the
   design review's last table, because no draw was made after them.
-* `make coverage` runs outside continuous integration (14 minutes with
-  three jobs in the last run), although the requirements place coverage in
-  it, to keep continuous integration near half an hour.
+* `make coverage` runs outside continuous integration (5 minutes with
+  eight jobs on an otherwise idle machine in the last run), although the
+  requirements place coverage in it, to keep continuous integration near
+  half an hour.
 * Continuous integration aims at half an hour on 8 cores. The last
   `.ci/run` on a fresh clone with an empty home folder and compiler cache
-  passed in 1079 s (18 minutes) while a synthesis run shared the 8-core
-  machine. It has not been timed on a 2-core machine. Nearly all of the
-  time is compiling Verilator models, 70 of them for mutants.
+  passed in 984 s (16 minutes) on the 8-core machine, which two builds of
+  another run shared for its first minutes. It has not been timed on a
+  2-core machine. Nearly all of the time is compiling Verilator models, 70
+  of them for mutants.
