@@ -1,27 +1,10 @@
     // WHOLE-SWITCH RESET UNDER A STALLED HANDSHAKE OF PORT 0
 
-    typedef enum int {
-      HELD_LINK_DOWN,
-      HELD_HOT_RESET,
-      HELD_HOT_STATE
-    } held_cause_e;
-
     localparam int unsigned HELD_WRITE_DWS = 32;  // payload behind the configuration write
     localparam int unsigned HELD_CONFIG_DW = 3;  // bridge dword written, cleared by the reset
 
-    task held_condition(held_cause_e cause, bit on);
-      case (cause)
-        HELD_HOT_RESET: begin
-          model.port[0].hot_reset_mode = 1;
-          model.port[0].hot_reset_drive = on;
-        end
-        HELD_HOT_STATE: begin
-          model.port[0].hot_reset_mode = 2;
-          model.port[0].hot_reset_drive = on;
-        end
-        default: model.port[0].link_enable = !on;
-      endcase
-    endtask
+    // The three whole-switch conditions, in the order the rounds take them
+    localparam open_cause_e HELD_CAUSES[3] = '{OPEN_LINK_DOWN, OPEN_HOT_RESET, OPEN_HOT_STATE};
 
     function bit up_rx_stalled();
       return model.port[0].rx_valid_now && !model.port[0].rx_ready_now;
@@ -32,8 +15,8 @@
     endfunction
 
     // The condition appears in the cycle after this tick, and port 0 showed none in this one
-    task held_raise(held_cause_e cause, string what);
-      held_condition(cause, 1);
+    task held_raise(open_cause_e cause, string what);
+      open_condition(cause, 1);
       @(tick);
       if (model.port[0].cond_last + 1 >= cycle)
         $fatal(1, "[%0d] %s: case not reached, the condition appeared a cycle early", cycle, what);
@@ -42,7 +25,7 @@
     // The agents lose everything with the reset and the devices below are reset with their
     // links. Port 0 offers a read across the end of the condition, and every port must come
     // back and carry traffic.
-    task held_recover(held_cause_e cause, string what);
+    task held_recover(open_cause_e cause, string what);
       for (int p = 0; p < NUM_PORTS; p++) forget_port(p);
       model.reset_switch(0);
       @(tick);
@@ -52,7 +35,7 @@
       wait_cycles(rand_range(8, 16));
       for (int p = 1; p < NUM_PORTS; p++) env.ep[p].reset();
       eager_cfg_read();
-      held_condition(cause, 0);
+      open_condition(cause, 0);
       wait_ready(4000);
       model.port[0].hot_reset_mode = 0;
       enumerate();
@@ -84,7 +67,7 @@
     // answered, so port 0 takes two beats of the memory write and holds rx_ready low under the
     // third (interface specification, Flow control). The condition appears after that beat has
     // waited the given cycles, while the DLL still offers it.
-    task rx_held_round(held_cause_e cause, int unsigned stall, int unsigned b);
+    task rx_held_round(open_cause_e cause, int unsigned stall, int unsigned b);
       longint unsigned taken;
       int unsigned tag;
       int unsigned waited = 0;
@@ -136,7 +119,7 @@
       $display("[%0d] %s: every port came back and carried traffic", cycle, what);
     endtask
 
-    task rx_held_test(held_cause_e cause);
+    task rx_held_test(open_cause_e cause);
       int unsigned first = rand_range(0, NUM_DSP - 1);
       enumerate();
       settle();
@@ -145,22 +128,22 @@
     endtask
 
     task test_reset_rx_held_link();
-      rx_held_test(HELD_LINK_DOWN);
+      rx_held_test(OPEN_LINK_DOWN);
     endtask
 
     task test_reset_rx_held_hot();
-      rx_held_test(HELD_HOT_RESET);
+      rx_held_test(OPEN_HOT_RESET);
     endtask
 
     task test_reset_rx_held_state();
-      rx_held_test(HELD_HOT_STATE);
+      rx_held_test(OPEN_HOT_STATE);
     endtask
 
     // TRANSMIT BEAT HELD BY PORT 0'S DLL
     // Port 0's DLL holds tx_ready low before the first beat of any TLP, and port s sends a
     // 16-dword write to the host. The condition appears after port 0 has offered its first beat
     // for the given cycles. The beat is abandoned, and the DLL discards it.
-    task tx_held_round(held_cause_e cause, int unsigned stall, int unsigned s);
+    task tx_held_round(open_cause_e cause, int unsigned stall, int unsigned s);
       int unsigned waited = 0;
       bit [31:0] payload[$];
       tb_tlp write;
@@ -201,7 +184,7 @@
       int unsigned first = rand_range(0, NUM_DSP - 1);
       enumerate();
       settle();
-      for (int c = 0; c <= int'(HELD_HOT_STATE); c++)
+      for (int c = 0; c < 3; c++)
       for (int stall = 1; stall <= 3; stall++)
-      tx_held_round(held_cause_e'(c), stall, ((first + 3 * c + stall) % NUM_DSP) + 1);
+      tx_held_round(HELD_CAUSES[c], stall, ((first + 3 * c + stall) % NUM_DSP) + 1);
     endtask

@@ -58,15 +58,9 @@
       bit [31:0] control;
       int unsigned b = (cond == CLOSE_SBR) ? p : 0;
       case (cond)
-        CLOSE_UP_LINK: model.port[0].link_enable = 0;
-        CLOSE_UP_HOT: begin
-          model.port[0].hot_reset_mode  = 1;
-          model.port[0].hot_reset_drive = 1;
-        end
-        CLOSE_UP_STATE: begin
-          model.port[0].hot_reset_mode  = 2;
-          model.port[0].hot_reset_drive = 1;
-        end
+        CLOSE_UP_LINK: open_condition(OPEN_LINK_DOWN, 1);
+        CLOSE_UP_HOT: open_condition(OPEN_HOT_RESET, 1);
+        CLOSE_UP_STATE: open_condition(OPEN_HOT_STATE, 1);
         CLOSE_LINK: model.port[p].link_enable = 0;
         CLOSE_STATE: model.port[p].hot_reset_drive = 1;
         default: ;
@@ -109,10 +103,10 @@
       wait_cycles(rand_range(8, 20));
       for (int q = 1; q < NUM_PORTS; q++) if (ports[q]) env.ep[q].reset();
       case (cond)
-        CLOSE_UP_LINK: model.port[0].link_enable = 1;
+        CLOSE_UP_LINK: open_condition(OPEN_LINK_DOWN, 0);
         CLOSE_UP_HOT, CLOSE_UP_STATE: begin
-          model.port[0].hot_reset_drive = 0;
-          model.port[0].hot_reset_mode  = 0;
+          open_condition(OPEN_HOT_RESET, 0);
+          model.port[0].hot_reset_mode = 0;
         end
         CLOSE_LINK: model.port[p].link_enable = 1;
         CLOSE_STATE: model.port[p].hot_reset_drive = 0;
