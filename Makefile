@@ -19,7 +19,7 @@ CCACHE_ENV = OBJCACHE=ccache CCACHE_DIR=$(CACHE) CCACHE_NOHASHDIR=true \
 # Every target of one make shares JOBS slots. The scripts and the compiler makes below join
 # the same jobserver, so lint, elaboration, builds, runs and mutants overlap within one -j.
 # The model and synthesis flows keep their own parallelism.
-ifeq ($(filter model synth gate pnr,$(MAKECMDGOALS)),)
+ifeq ($(filter model synth gate pnr pnr-unit-%,$(MAKECMDGOALS)),)
 MAKEFLAGS += --jobs=$(JOBS) --output-sync=target
 endif
 
@@ -221,22 +221,33 @@ gate:
 # LAYOUT, outside CI
 # The switch is too large to lay out whole, so the flow takes one unit of the default
 # build at a time from syn/pnr.mk. A per-port unit is named with its port after a colon.
+# Every unit runs to its end even when another fails, so the table shows them all, and
+# make pnr fails if any unit misses. Detailed routing of the larger units takes 8 GB or
+# more, so by default one unit runs at a time on every core; PNR_JOBS runs more side by side.
 PNR_DIR    = $(abspath $(BUILD))/pnr
-PNR_CORES ?= 2
-PNR_UNITS ?= tls_credit:1 tls_ingress:0 tls_order:1 tls_pm tls_msg tls_cfg tls_xbar_egress:1 tls_credit_track:0
-PNR_FLOW   = TMPDIR=/tmp TERM=xterm $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+PNR_JOBS  ?= 1
+PNR_CORES ?= $(shell nproc)
+PNR_UNITS ?= tls_credit:1 tls_credit_track:0 tls_cfg tls_order:1 tls_xbar_egress:1 \
+  tls_ingress:0 tls_msg tls_xbar_arb tls_xbar_upsize tls_xbar_downsize tls_xbar_early_fail \
+  tls_xbar_sched tls_pm
+PNR_NAMES  = $(subst :,_p,$(PNR_UNITS))
+PNR_FLOW   = TMPDIR=/tmp TERM=xterm MAKEFLAGS= $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(abspath syn/pnr.mk) NUM_CORES=$(PNR_CORES)
 
 pnr:
 	@test -n "$(FLOW_HOME)" && test -f "$(FLOW_HOME)/Makefile" || (echo "pnr: FLOW_HOME does not hold the flow"; exit 1)
-	@for unit in $(PNR_UNITS); do \
-	  top=$${unit%%:*}; port=$$(echo $$unit | sed -n 's/^[^:]*://p'); \
-	  dir=$(PNR_DIR)/$$(echo $$unit | sed 's/:/_p/'); mkdir -p $$dir; \
-	  echo "pnr: $$unit in $$dir"; \
+	@status=0; \
+	  $(MAKE) --no-print-directory -k -j $(PNR_JOBS) $(addprefix pnr-unit-,$(PNR_NAMES)) || status=1; \
+	  $(PYTHON) scripts/pnr_table.py --paths $(addprefix $(PNR_DIR)/,$(PNR_NAMES)) || status=1; \
+	  exit $$status
+
+pnr-unit-%:
+	@top=$$(echo $* | sed 's/_p[0-9]*$$//'); port=$$(echo $* | sed -n 's/^.*_p\([0-9]*\)$$/\1/p'); \
+	  dir=$(PNR_DIR)/$*; mkdir -p $$dir; start=$$(date +%s); \
+	  echo "pnr: $* started in $$dir"; \
 	  (cd $$dir && $(PNR_FLOW) WORK_HOME=$$dir TLS_UNIT=$$top TLS_PORT=$$port > $$dir/flow.log 2>&1) || \
-	    { tail -30 $$dir/flow.log; exit 1; }; \
-	done
-	$(PYTHON) scripts/pnr_table.py --paths $(foreach unit,$(PNR_UNITS),$(PNR_DIR)/$(subst :,_p,$(unit)))
+	    { echo "pnr: $* failed, the end of $$dir/flow.log:"; tail -30 $$dir/flow.log; exit 1; }; \
+	  echo "pnr: $* finished in $$(( ($$(date +%s) - start) / 60 )) min"
 
 clean:
 	rm -rf $(BUILD)

@@ -1026,14 +1026,34 @@ synchronizer at the top level and is timed like any other input.
 
 ``PNR_UNITS`` lists the units, a per-port unit with its port after a colon
 (``tls_credit:1``). A submodule of a unit is named the same way, since every
-unit and submodule top takes only ``CFG`` and ``PORT``. The default list is
-``tls_credit:1 tls_ingress:0 tls_order:1 tls_pm tls_msg tls_cfg
-tls_xbar_egress:1 tls_credit_track:0``, and each unit has its own work folder
-``build/pnr/<unit>`` (``tls_credit_p1``). The whole ``tls_xbar`` (about 87,000
-cells), the upstream ``tls_credit`` and its ``tls_credit_store`` (about 88,000
-cells) need more memory than a 24 GB machine has, so the list takes one
-downstream egress of the crossbar and the upstream credit tracker instead.
-``PNR_CORES`` sets the cores of each run (two by default). The flow's final
+unit and submodule top takes only ``CFG`` and ``PORT``. Each unit has its own
+work folder ``build/pnr/<unit>`` (``tls_credit_p1``). Units under 40,000
+cells are laid out whole at the port with the most logic: ``tls_ingress``
+(port 0), ``tls_order`` (port 1), ``tls_cfg``, ``tls_msg`` and ``tls_pm``. The
+two larger units are laid out as the requirements allow past that size:
+
+* ``tls_credit`` at a reduced size: the downstream instance (port 1, 8 KB of
+  buffer, about 66,000 cells) whole, the same RTL as the upstream instance
+  (16 KB, about 127,000 cells) with half its entries and chunks. Of the
+  upstream instance its per-entry state ``tls_credit_track`` (port 0, about
+  31,000 cells) is laid out at full size; its ``tls_credit_store`` (about
+  88,000 cells) is not.
+* ``tls_xbar`` (about 100,000 cells) unit by unit: the egress arbiter
+  ``tls_xbar_arb``, the egress datapath ``tls_xbar_egress`` (port 1, the
+  larger of its two forms) and the source read scheduler
+  ``tls_xbar_sched``, and with them the width converters ``tls_xbar_upsize``
+  and ``tls_xbar_downsize`` and the cut-through fail tracker
+  ``tls_xbar_early_fail``, which the top level instantiates per port. The
+  wiring and the two round-robin pickers of ``tls_xbar`` itself are not laid
+  out on their own.
+
+``make pnr`` runs every unit to its end even when another has failed, so
+that the table shows all of them, and prints the end of the flow log of a
+unit whose flow step fails. By default it runs one unit at a time with one
+thread per core (``PNR_CORES``). Detailed routing takes about 1 GB for a
+small unit and 8 to 10 GB for ``tls_cfg`` or ``tls_credit_track``, and more
+for ``tls_credit``, so ``PNR_JOBS`` runs several units side by side only
+where the memory allows. The flow's final
 report step also writes the worst setup and hold paths at WC and at BC.
 ``scripts/pnr_table.py`` then reads the flow's reports of every unit and prints
 one line each:
@@ -1063,14 +1083,25 @@ must be of that report's corner. Units are placed at 40% core utilization,
 except ``tls_msg`` (2%), ``tls_cfg`` (30%) and ``tls_xbar_egress`` (17%),
 whose ports would not fit on the edge of a smaller core.
 
+The payload RAMs of ``tls_credit`` carry 520 signal pins each along one
+84 um edge. With the 2 um macro halo of the synthesis config the macro placer
+set such an edge facing a neighbouring macro across a channel a few microns
+wide, so ``syn/pnr.mk`` gives ``tls_credit`` and ``tls_credit_store`` the
+platform's 10 um halo.
+
 ``syn/pnr_repair.tcl`` runs before clock tree synthesis and before global
 routing. The port budgets start at the ideal clock on ``clk_i``, while the
 unit's flops and macros sit at the end of its clock tree, so after clock tree
-synthesis thousands of input paths miss hold, by up to 200 ps in ``tls_cfg``
-and 280 ps in ``tls_order``. The script therefore sets the resizer's buffer
-cap to 100% of the instances instead of 20%. It also lets
-the legalizer move a cell up to 200 um, because a leaf buffer of the macro
-clock can land inside a macro cluster, beyond the default reach.
+synthesis thousands of input paths miss hold: by up to 200 ps in ``tls_cfg``,
+280 ps in ``tls_order`` and 470 ps in ``tls_credit``, whose clock tree has
+seven levels. The script therefore sets the resizer's buffer cap to 100% of
+the instances instead of 20%, and lets the resizer use the kit's hold buffer
+``HB4xp67`` while it repairs timing. The platform bars every fractional-drive
+cell, and that one with them; it delays about three times as much as
+``BUFx2`` in 1.4 times its area, so the repair places about a third as many
+buffers. It is barred again when the repair ends. The script also lets the
+legalizer move a cell up to 200 um, because a leaf buffer of the macro clock
+can land inside a macro cluster, beyond the default reach.
 
 A unit passes with no negative setup or hold slack and no router violation.
 The target fails when a flow step fails, when a report is missing or a line

@@ -17,6 +17,14 @@ TLS_UTILIZATION_tls_xbar_egress = 17
 export CORE_UTILIZATION ?= $(or $(TLS_UTILIZATION_$(TLS_UNIT)),40)
 export PLACE_DENSITY ?= 0.60
 
+# MACROS
+# Each payload RAM of the source buffer has 520 signal pins along one 84 um edge. With a
+# 2 um halo the macro placer set pin edges facing a neighbour across channels too narrow to
+# route, so the unit that holds them keeps a 10 um halo, the platform's own.
+TLS_HALO_tls_credit = 10 10
+TLS_HALO_tls_credit_store = 10 10
+export MACRO_PLACE_HALO := $(or $(TLS_HALO_$(TLS_UNIT)),$(MACRO_PLACE_HALO))
+
 # CLOCK TREE AND ROUTING REPAIR
 export PRE_CTS_TCL = $(TLS_ROOT)/syn/pnr_repair.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(TLS_ROOT)/syn/pnr_repair.tcl

@@ -147,7 +147,10 @@ datapath clock port of `tls_xbar_egress` (`eg_clk_i`) with `clk_i`, and
 `make pnr` fails on an unclocked register or an unconstrained endpoint
 (OpenSTA `check_setup`, last column). Every unit below was laid out from
 this RTL, apart from simulation-only assertions and cover properties, with
-the clock tree repair hook (`syn/pnr_repair.tcl`).
+the clock tree repair hook (`syn/pnr_repair.tcl`) as it was before it let the
+resizer use the kit's hold buffer cell. They were not run again after that
+change, nor after the unit list grew to the one that the microarchitecture
+document gives (Layout).
 
 | Unit | Setup WC | Hold WC | Setup BC | Hold BC | Cells | Area (um2) | Utilization | Router DRC | Unclocked or unconstrained |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -204,7 +207,7 @@ Outside continuous integration:
 | `make formal-long` | the unbounded proofs of the ordering queue by k-induction (`prove_fifo` 203 s, `prove_unlink` 217 s, `prove_hold` 1,303 s, `prove_pass` 6 s) and the pass rules to 12 steps (`pass_deep`, 1,840 s) |
 | `make model` | the Murphi models with rumur (`apt-get install rumur`) |
 | `make synth` | synthesis and timing of the default build with OpenROAD-flow-scripts (`FLOW_HOME`); fails on a negative setup slack at the slow corner, while hold at the fast corner is before hold repair and only reported (`make synth-check` repeats this last step on the reports) |
-| `make pnr` | place and route of the default build's units one at a time (`PNR_UNITS`), and a table of their slack, size, router DRC, routing and timing checks; a unit fails on a negative slack, a router DRC violation, a route log that does not show every net routed, or an unclocked register or unconstrained endpoint |
+| `make pnr` | place and route of the default build's units (`PNR_UNITS`), one at a time on every core unless `PNR_JOBS` says more, each to its end, and a table of their slack, size, router DRC, routing and timing checks; a unit fails on a negative slack, a router DRC violation, a route log that does not show every net routed, or an unclocked register or unconstrained endpoint |
 | `make gate` | the synthesized netlist from unknown state in Icarus through reset and a short traffic test (`GATE_NETLIST` names another netlist); 62 s to build and 148 s to run in the last run |
 
 ## Known issues
