@@ -1050,11 +1050,12 @@ two larger units are laid out as the requirements allow past that size:
 ``make pnr`` runs every unit to its end even when another has failed, so
 that the table shows all of them, and prints the end of the flow log of a
 unit whose flow step fails. By default it runs one unit at a time with one
-thread per core (``PNR_CORES``). Detailed routing takes about 1 GB for a
-small unit and 8 to 10 GB for ``tls_cfg`` or ``tls_credit_track``, and more
-for ``tls_credit``, so ``PNR_JOBS`` runs several units side by side only
-where the memory allows. The flow's final
-report step also writes the worst setup and hold paths at WC and at BC.
+thread per core (``PNR_CORES``). Detailed routing takes about 0.3 MB per
+cell and at least 1 GB: 10.9 GB for the 34,005 cells of ``tls_cfg``, and
+more than a 24 GB machine has for the 81,824 of ``tls_credit`` (Telesto-PCIe
+overview, Known issues), so ``PNR_JOBS`` runs several units side by side
+only where the memory allows. The flow's final report step also writes the
+worst setup and hold paths at WC and at BC.
 ``scripts/pnr_table.py`` then reads the flow's reports of every unit and prints
 one line each:
 

@@ -2,16 +2,18 @@
 
 # HOLD BUFFER CAP
 # The unit's input budgets start at the ideal clock on the port, while its own flops and
-# macros sit at the end of a clock tree of six or seven levels, so thousands of input paths
-# miss hold by up to 200 to 470 ps after clock tree synthesis. They need more buffers than
-# the resizer's default cap of 20 percent of the instances, so the cap is set to its maximum.
+# macros sit at the end of a clock tree of five to seven levels, so thousands of input
+# paths miss hold after clock tree synthesis, by up to 470 ps in tls_credit. They need more
+# buffers than the resizer's default cap of 20 percent of the instances, so the cap is set
+# to its maximum.
 
 # HOLD BUFFER CELL
 # The platform keeps every fractional-drive cell off the resizer's list, and with them the
 # kit's hold buffer HB4xp67, which delays about three times as much as BUFx2 in 1.4 times
-# its area. Repaired with BUFx2 alone, the source buffer took about 16,000 hold buffers and
-# could not be routed. The hold buffer is allowed while timing is repaired and barred again
-# after it, so no other step picks it.
+# its area. Repaired with BUFx2 alone, tls_cfg took 10,688 hold buffers at clock tree
+# synthesis and left 14,859 violations after the first pass of detailed routing; with the
+# hold buffer it takes 3,979. It is allowed while timing is repaired and barred again after
+# it, so no other step picks it.
 rename repair_timing_helper tls_repair_timing_helper
 proc repair_timing_helper { args } {
   set hold_cells [get_lib_cells */HB4xp67_ASAP7_75t_R]

@@ -126,8 +126,10 @@ slow corner, and OpenSTA's setup check finds no unclocked or unconstrained
 path. The RTL changed after this run only inside its simulation-only
 sections (stream assertions and their helper registers). Preprocessed with
 `SYNTHESIS` defined, every RTL file reads the same as for the run, so the
-netlist, the gate-level run and the unit layouts below stand for it, and
-they were not run again.
+netlist, the gate-level run and the unit layouts below stand for it. The
+netlist and the gate-level run were not run again. The layout settings
+changed after this run, but `make synth` does not read them (`syn/pnr.mk`,
+`syn/pnr_repair.tcl`), so it was not run again either.
 
 | Figure | Value |
 | --- | --- |
@@ -137,30 +139,45 @@ they were not run again.
 | worst setup slack of the next units | +113.6 ps (`tls_credit`, into a macro address), +145.3 ps (`tls_order`) |
 | worst hold slack, fast corner | -1.4 ps (flop outputs straight into macro write data, before hold repair) |
 
-Layout of single units of the default build (`make pnr PNR_UNITS=<unit>`,
-ASAP7, 1875 ps at both corners, port budgets as in synthesis). The switch
-as a whole, about 646,000 cells, is too large to place and route on the
-24 GB machines we use, so units are laid out one at a time. The runs below
-finished with every net routed, and their figures come from the flow's
-reports, read by `scripts/pnr_table.py`. The constraints clock the gated
-datapath clock port of `tls_xbar_egress` (`eg_clk_i`) with `clk_i`, and
-`make pnr` fails on an unclocked register or an unconstrained endpoint
-(OpenSTA `check_setup`, last column). Every unit below was laid out from
-this RTL, apart from simulation-only assertions and cover properties, with
-the clock tree repair hook (`syn/pnr_repair.tcl`) as it was before it let the
-resizer use the kit's hold buffer cell. They were not run again after that
-change, nor after the unit list grew to the one that the microarchitecture
-document gives (Layout).
+Layout of single units of the default build (`make pnr`, ASAP7, 1875 ps at
+both corners, port budgets as in synthesis). The switch as a whole, about
+646,000 cells, is too large to place and route on the 24 GB machines we use,
+so units are laid out one at a time: the units under 40,000 cells whole,
+`tls_credit` at a reduced size and `tls_xbar` unit by unit, as the
+microarchitecture document describes (Layout). The figures come from the
+flow's reports, read by `scripts/pnr_table.py`. The constraints clock the
+gated datapath clock port of `tls_xbar_egress` (`eg_clk_i`) with `clk_i`,
+and `make pnr` fails on an unclocked register or an unconstrained endpoint
+(OpenSTA `check_setup`, last column).
+
+The rows down to `tls_xbar_early_fail` were laid out from this RTL, apart
+from simulation-only assertions and cover properties, with the layout
+settings in `syn/` as they are now. They ran one unit at a time with the
+flow command of `make pnr` (`make pnr PNR_UNITS=<unit>` gives the same), not
+as one `make pnr`. The repair hook then differed from the committed one
+only in its comments and, for some of them, in its check that the hold
+buffer cell exists, and some units without macros ran with the 10 um macro
+halo given on the command line, which only macro placement reads. The last
+row is of this RTL with the repair hook as it was before it let the resizer
+use the kit's hold buffer cell, and was not run again after that change.
 
 | Unit | Setup WC | Hold WC | Setup BC | Hold BC | Cells | Area (um2) | Utilization | Router DRC | Unclocked or unconstrained |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `tls_pm` | +328.9 ps | +9.8 ps | +561.3 ps | +36.4 ps | 1,982 | 221.2 | 48.1% | 0 | 0 |
-| `tls_ingress` (port 0) | +427.5 ps | +20.3 ps | +599.8 ps | +36.8 ps | 13,634 | 1,749.8 | 45.3% | 0 | 0 |
-| `tls_msg` | +124.8 ps | +37.1 ps | +437.8 ps | +36.1 ps | 8,270 | 612.3 | 2.8% | 0 | 0 |
+| `tls_credit_track` (port 0) | +149.1 ps | +81.5 ps | +732.7 ps | +38.7 ps | 34,751 | 4,392.6 | 43.0% | 0 | 0 |
+| `tls_cfg` | +69.1 ps | +72.3 ps | +485.4 ps | +35.9 ps | 34,005 | 4,222.8 | 36.5% | 0 | 0 |
+| `tls_ingress` (port 0) | +301.1 ps | +30.3 ps | +560.5 ps | +36.7 ps | 13,306 | 1,736.3 | 45.0% | 0 | 0 |
+| `tls_msg` | +126.1 ps | +57.7 ps | +440.6 ps | +36.0 ps | 8,070 | 606.9 | 2.8% | 0 | 0 |
+| `tls_pm` | +328.9 ps | +9.8 ps | +561.3 ps | +36.4 ps | 1,982 | 221.3 | 48.1% | 0 | 0 |
+| `tls_xbar_arb` | +46.6 ps | +23.1 ps | +602.0 ps | +37.4 ps | 4,666 | 463.5 | 51.2% | 0 | 0 |
+| `tls_xbar_egress` (port 1) | +281.3 ps | +32.3 ps | +780.0 ps | +32.9 ps | 20,774 | 2,364.3 | 21.2% | 0 | 0 |
+| `tls_xbar_sched` | +311.1 ps | +32.6 ps | +548.8 ps | +38.2 ps | 304 | 25.9 | 59.6% | 0 | 0 |
+| `tls_xbar_upsize` | +525.5 ps | +18.4 ps | +649.1 ps | +48.7 ps | 2,217 | 297.1 | 47.6% | 0 | 0 |
+| `tls_xbar_downsize` | +509.0 ps | +17.1 ps | +646.3 ps | +49.2 ps | 1,993 | 244.5 | 54.7% | 0 | 0 |
+| `tls_xbar_early_fail` | +735.6 ps | +24.2 ps | +1,053.8 ps | +37.6 ps | 563 | 59.1 | 43.5% | 0 | 0 |
 | `tls_order` (port 1) | +230.2 ps | +81.6 ps | +531.0 ps | +30.1 ps | 37,196 | 7,594.2 | 44.8% | 0 | 0 |
-| `tls_xbar_egress` (port 1) | +355.8 ps | +24.4 ps | +785.5 ps | +13.3 ps | 22,628 | 2,463.1 | 22.1% | 0 | 0 |
 
-The other units are in the known issues.
+`tls_credit` (port 1) does not pass yet; the known issues give its best
+figures.
 
 ## Repository
 
@@ -327,26 +344,30 @@ Outside continuous integration:
   `tls_xbar_sched`) fail at the first clock edge under random initial
   state in the gate testbench's RTL run while the reset is still low, so
   that run masks them for two cycles, as the regression does.
-* Layout: five units are laid out (table above). `tls_credit` and `tls_cfg`
-  changed with the fixes of the design review's last table and were not
-  laid out again, so the attempts below are of the RTL before them.
-  `tls_credit` of port 1 (66,555 cells) misses after two attempts: the
-  first stopped in clock tree synthesis (two clock buffers could not be
-  placed), and the second, with the repair hook, ended hold repair unable
-  to repair, at -240.8 ps (estimated after placement) into `marker_due_q`.
-  `tls_cfg` misses after two attempts: the first stopped at the resizer's
-  hold buffer limit (-200.5 ps on macro write data paths), and the second
-  passed clock tree synthesis and global routing with no setup violation
-  but was stopped in detailed routing after 96 minutes, with 14,859
-  violations left after the first pass, to free memory for a synthesis
-  run. `tls_credit_track` (port 0) has not finished a layout. The
-  whole `tls_xbar`, port 0's `tls_credit` and its `tls_credit_store` (about
-  88,000 cells) were not run, because they need more memory than these
-  machines have. Hold misses on input paths come from port budgets timed
-  from the ideal clock while a unit's flops sit at the end of its clock
-  tree, which the repair hook answers with hold buffers. The flow also
-  warns that the BC arcs of the XOR and XNOR cells do not match the WC ones
-  (STA-1111), which may leave those arcs untimed at BC.
+* Layout: `make pnr` fails, because one unit of its list does not pass.
+  `tls_credit` of port 1 (81,824 cells after global routing) stops in
+  detailed routing (`make pnr PNR_UNITS=tls_credit:1`, detailed routing on
+  six cores). With the 10 um macro halo and the hold buffer cell, global
+  routing routes it with no overflow in 33 minutes (without them it gave up
+  on congestion after 9 h 27 min), and the repair that follows leaves no
+  setup or hold violation on the global routes (worst +2.2 ps setup, +3.1 ps
+  hold). Detailed routing then used up the machine's 24 GB: the kernel
+  stopped it at 24.4 GB, 60% through its first pass. Detailed routing here
+  takes about 0.3 MB per cell (10.9 GB for the 34,005 cells of `tls_cfg`),
+  so the unit needs more memory than these machines have. Laying it out by
+  its parts, which the requirements allow past 40,000 cells, was not tried.
+  `tls_order` (port 1) was not laid out again after the hook change.
+  Port 0's `tls_credit_store` (about 88,000 cells) is not laid out. Hold
+  misses on input paths come from port budgets timed from the ideal clock
+  while a unit's flops and macros sit at the end of its clock tree, 530 to
+  580 ps after the clock port at the slow corner in `tls_credit`; the repair
+  hook answers them with hold buffers. In `tls_credit` the clock tree step
+  takes 86 minutes, most of it in that repair, and ends with hold estimated
+  from placement still 184.7 ps short at the header store's read address;
+  timed on the global routes, 37 endpoints miss hold, and the repair after
+  global routing closes them. The flow also warns that the BC arcs of
+  the XOR and XNOR cells do not match the WC ones (STA-1111), which may
+  leave those arcs untimed at BC.
 * One functional bin is not hit (a Secondary Bus Reset of an idle
   downstream port), which `aer_enables` and `reset_hot_phase` hit before
   the take-time routing changes, for a reason not yet found.
