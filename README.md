@@ -150,16 +150,14 @@ gated datapath clock port of `tls_xbar_egress` (`eg_clk_i`) with `clk_i`,
 and `make pnr` fails on an unclocked register or an unconstrained endpoint
 (OpenSTA `check_setup`, last column).
 
-The rows down to `tls_xbar_early_fail` were laid out from this RTL, apart
-from simulation-only assertions and cover properties, with the layout
-settings in `syn/` as they are now. They ran one unit at a time with the
-flow command of `make pnr` (`make pnr PNR_UNITS=<unit>` gives the same), not
-as one `make pnr`. The repair hook then differed from the committed one
-only in its comments and, for some of them, in its check that the hold
-buffer cell exists, and some units without macros ran with the 10 um macro
-halo given on the command line, which only macro placement reads. The last
-row is of this RTL with the repair hook as it was before it let the resizer
-use the kit's hold buffer cell, and was not run again after that change.
+The rows below were laid out from this RTL, apart from simulation-only
+assertions and cover properties, with the layout settings in `syn/` as they
+are now. They ran one unit at a time with the flow command of `make pnr`
+(`make pnr PNR_UNITS=<unit>` gives the same), not as one `make pnr`. The
+repair hook then differed from the committed one only in its comments and,
+for some of them, in its check that the hold buffer cell exists, and some
+units without macros ran with the 10 um macro halo given on the command
+line, which only macro placement reads.
 
 | Unit | Setup WC | Hold WC | Setup BC | Hold BC | Cells | Area (um2) | Utilization | Router DRC | Unclocked or unconstrained |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -167,6 +165,7 @@ use the kit's hold buffer cell, and was not run again after that change.
 | `tls_cfg` | +69.1 ps | +72.3 ps | +485.4 ps | +35.9 ps | 34,005 | 4,222.8 | 36.5% | 0 | 0 |
 | `tls_ingress` (port 0) | +301.1 ps | +30.3 ps | +560.5 ps | +36.7 ps | 13,306 | 1,736.3 | 45.0% | 0 | 0 |
 | `tls_msg` | +126.1 ps | +57.7 ps | +440.6 ps | +36.0 ps | 8,070 | 606.9 | 2.8% | 0 | 0 |
+| `tls_order` (port 1) | +26.9 ps | +66.5 ps | +422.6 ps | +29.2 ps | 33,447 | 7,367.9 | 43.4% | 0 | 0 |
 | `tls_pm` | +328.9 ps | +9.8 ps | +561.3 ps | +36.4 ps | 1,982 | 221.3 | 48.1% | 0 | 0 |
 | `tls_xbar_arb` | +46.6 ps | +23.1 ps | +602.0 ps | +37.4 ps | 4,666 | 463.5 | 51.2% | 0 | 0 |
 | `tls_xbar_egress` (port 1) | +281.3 ps | +32.3 ps | +780.0 ps | +32.9 ps | 20,774 | 2,364.3 | 21.2% | 0 | 0 |
@@ -174,7 +173,6 @@ use the kit's hold buffer cell, and was not run again after that change.
 | `tls_xbar_upsize` | +525.5 ps | +18.4 ps | +649.1 ps | +48.7 ps | 2,217 | 297.1 | 47.6% | 0 | 0 |
 | `tls_xbar_downsize` | +509.0 ps | +17.1 ps | +646.3 ps | +49.2 ps | 1,993 | 244.5 | 54.7% | 0 | 0 |
 | `tls_xbar_early_fail` | +735.6 ps | +24.2 ps | +1,053.8 ps | +37.6 ps | 563 | 59.1 | 43.5% | 0 | 0 |
-| `tls_order` (port 1) | +230.2 ps | +81.6 ps | +531.0 ps | +30.1 ps | 37,196 | 7,594.2 | 44.8% | 0 | 0 |
 
 `tls_credit` (port 1) does not pass yet; the known issues give its best
 figures.
@@ -356,7 +354,6 @@ Outside continuous integration:
   takes about 0.3 MB per cell (10.9 GB for the 34,005 cells of `tls_cfg`),
   so the unit needs more memory than these machines have. Laying it out by
   its parts, which the requirements allow past 40,000 cells, was not tried.
-  `tls_order` (port 1) was not laid out again after the hook change.
   Port 0's `tls_credit_store` (about 88,000 cells) is not laid out. Hold
   misses on input paths come from port budgets timed from the ideal clock
   while a unit's flops and macros sit at the end of its clock tree, 530 to
