@@ -242,7 +242,7 @@ pnr:
 	  exit $$status
 
 pnr-unit-%:
-	@top=$$(echo $* | sed 's/_p[0-9]*$$//'); port=$$(echo $* | sed -n 's/^.*_p\([0-9]*\)$$/\1/p'); \
+	@top=$$(echo $* | sed 's/_p[0-9][0-9]*$$//'); port=$$(echo $* | sed -n 's/^.*_p\([0-9][0-9]*\)$$/\1/p'); \
 	  dir=$(PNR_DIR)/$*; mkdir -p $$dir; start=$$(date +%s); \
 	  echo "pnr: $* started in $$dir"; \
 	  (cd $$dir && $(PNR_FLOW) WORK_HOME=$$dir TLS_UNIT=$$top TLS_PORT=$$port > $$dir/flow.log 2>&1) || \
