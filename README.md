@@ -344,8 +344,8 @@ Outside continuous integration:
   that run masks them for two cycles, as the regression does.
 * Layout: `make pnr` fails, because one unit of its list does not pass.
   `tls_credit` of port 1 (81,824 cells after global routing) stops in
-  detailed routing (`make pnr PNR_UNITS=tls_credit:1`, detailed routing on
-  six cores). With the 10 um macro halo and the hold buffer cell, global
+  detailed routing (the flow command of `make pnr` for `tls_credit:1`,
+  detailed routing on six cores). With the 10 um macro halo and the hold buffer cell, global
   routing routes it with no overflow in 33 minutes (without them it gave up
   on congestion after 9 h 27 min), and the repair that follows leaves no
   setup or hold violation on the global routes (worst +2.2 ps setup, +3.1 ps
